@@ -1,0 +1,438 @@
+package msm_pkg;
+
+  // addressing
+  localparam int ADDR_W = 48;
+  localparam int LINE_BYTES = 64;
+  localparam int LINE_W = 512;
+  localparam int LINE_ADDR_W = ADDR_W - 6;
+  localparam int PAGE_LINES = 64;
+
+  // top-level size parameters, full size
+  localparam int NUM_BANKS_FULL = 16;
+  localparam int LANDING_BYTES_FULL = 65536;
+  localparam int BANK_WORDS = 2048;
+
+  // widest landing buffer, sets the field widths below
+  localparam int LND_LINES_MAX = LANDING_BYTES_FULL / LINE_BYTES;
+  localparam int LND_LINE_W = $clog2(LND_LINES_MAX);
+  localparam int LND_SLOTS_MAX = LND_LINES_MAX / 4;
+  localparam int LND_SLOT_W = $clog2(LND_SLOTS_MAX);
+  localparam int MAX_WAITERS = 8;
+
+  // tables, rows and bags
+  localparam int NUM_TABLES = 256;
+  localparam int TABLE_W = 8;
+  localparam int MAP_COPIES = 2;
+  localparam int NUM_RANGES = 16;
+  localparam int RANGE_CNT_W = 5;
+  localparam int MAX_DIM = 256;
+  localparam int DIM_W = 9;
+  localparam int MAX_ROW_LINES = 16;
+  localparam int ROW_LINES_W = 5;
+  localparam int MAX_BAG_LEN = 1024;
+  localparam int BAG_LEN_W = 11;
+  localparam int ORD_W = 10;
+  localparam int STRIDE_W = 16;
+  localparam int INDEX_W = 32;
+
+  // bag slots and jobs
+  localparam int BAG_SLOTS = 64;
+  localparam int BAG_SLOT_W = 6;
+  localparam int RING_ENTRIES = 64;
+  localparam int RING_PTR_W = 7;
+  localparam int JOB_TAG_W = 16;
+  localparam int BATCH_W = 24;
+  localparam int NUM_T_W = 9;
+  localparam int VEC_CNT_W = 32;
+
+  // reducer and merger datapaths
+  localparam int LANES = 64;
+  localparam int RBEAT_W = 1024;
+  localparam int RBEAT_LINES = 2;
+  localparam int ROW_BEATS_MAX = 8;
+  localparam int RBEAT_IDX_W = 3;
+  localparam int PART_LANES = 16;
+  localparam int PART_BEATS = MAX_DIM / PART_LANES;
+  localparam int PBEAT_IDX_W = 4;
+
+  // external interfaces
+  localparam int AXIL_ADDR_W = 16;
+  localparam int AXIL_DATA_W = 32;
+  localparam int AXI_DATA_W = 512;
+  localparam int AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int HOST_ID_W = 4;
+  localparam int TBL_ID_W = 7;
+  localparam int TBL_IDS = 128;
+  localparam int TBL_PORTS = 2;
+  localparam int LOAD_ADDR_W = 32;
+  localparam int LOAD_ID_W = 8;
+  localparam int TUSER_W = 1 + JOB_TAG_W;
+
+  // host read streams, one AXI ID each; writes use HOST_WR_ID
+  localparam logic [HOST_ID_W-1:0] HOST_ID_TLIST = 4'd0;
+  localparam logic [HOST_ID_W-1:0] HOST_ID_OFFSETS = 4'd1;
+  localparam logic [HOST_ID_W-1:0] HOST_ID_INDICES = 4'd2;
+  localparam logic [HOST_ID_W-1:0] HOST_ID_WEIGHTS = 4'd3;
+  localparam logic [HOST_ID_W-1:0] HOST_WR_ID = 4'd0;
+
+  // AXI codes
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [2:0] AXI_SIZE_64B = 3'd6;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+
+  // arithmetic
+  localparam logic [31:0] FP32_QNAN = 32'h7FC0_0000;
+  localparam logic [15:0] BF16_QNAN = 16'h7FC0;
+  localparam logic [31:0] FP32_ONE = 32'h3F80_0000;
+  localparam int FP_ADD_STAGES = 3;
+  localparam int FP_MUL_STAGES = 2;
+
+  typedef enum logic [1:0] {
+    FMT_FP32 = 2'd0,
+    FMT_BF16 = 2'd1,
+    FMT_FP16 = 2'd2,
+    FMT_INT8 = 2'd3
+  } fmt_e;
+
+  typedef enum logic [1:0] {
+    POOL_SUM  = 2'd0,
+    POOL_MEAN = 2'd1,
+    POOL_WSUM = 2'd2,
+    POOL_RSVD = 2'd3
+  } pool_e;
+
+  typedef enum logic {
+    OFMT_FP32 = 1'b0,
+    OFMT_BF16 = 1'b1
+  } ofmt_e;
+
+  typedef enum logic {
+    OMODE_STREAM = 1'b0,
+    OMODE_MEMORY = 1'b1
+  } omode_e;
+
+  typedef enum logic {
+    TIER_OFF = 1'b0,
+    TIER_ON  = 1'b1
+  } tier_e;
+
+  // error causes, one bit each; a poisoned bag carries the union of its causes
+  typedef struct packed {
+    logic out_resp;
+    logic table_bad;
+    logic tlist_resp;
+    logic csr_resp;
+    logic bag_bad;
+    logic row_addr;
+    logic ecc_uncorr;
+    logic row_resp;
+  } err_t;
+
+  localparam int ERR_W = $bits(err_t);
+
+  // placement map
+  typedef struct packed {
+    logic [2:0] rsvd;
+    fmt_e fmt;
+    tier_e tier;
+    logic [LINE_ADDR_W-1:0] base;
+    logic [STRIDE_W-1:0] stride;
+    logic [INDEX_W-1:0] last_row;
+  } range_t;
+
+  localparam int RANGE_W = $bits(range_t);
+
+  typedef range_t [NUM_RANGES-1:0] map_word_t;
+
+  localparam int MAP_WORD_W = $bits(map_word_t);
+  localparam int MAP_STAGE_WORDS = MAP_WORD_W / 32;
+
+  typedef struct packed {
+    logic [DIM_W-1:0] dim;
+    logic [RANGE_CNT_W-1:0] count;
+  } map_meta_t;
+
+  typedef struct packed {
+    logic write;
+    logic copy;
+    logic [TABLE_W-1:0] table_id;
+    map_meta_t meta;
+    map_word_t word;
+  } map_cmd_t;
+
+  // jobs
+  typedef struct packed {
+    logic [JOB_TAG_W-1:0] tag;
+    logic copy;
+    omode_e omode;
+    ofmt_e ofmt;
+    logic irq_en;
+    logic [BATCH_W-1:0] batch;
+    logic [NUM_T_W-1:0] tables;
+    logic [ADDR_W-1:0] tlist_addr;
+    logic [ADDR_W-1:0] out_addr;
+    logic [ADDR_W-1:0] bitmap_addr;
+  } job_desc_t;
+
+  typedef struct packed {
+    logic [JOB_TAG_W-1:0] tag;
+    omode_e omode;
+    logic irq_en;
+    logic [ADDR_W-1:0] out_addr;
+    logic [ADDR_W-1:0] bitmap_addr;
+    logic [VEC_CNT_W-1:0] vectors;
+    err_t err;
+  } job_out_t;
+
+  // rows
+  // tpos is the table's position in the job's table list and sample_start marks the
+  // first row of a sample on its tier; the lookahead scheduler keys its history on them
+  typedef struct packed {
+    logic [TABLE_W-1:0] tpos;
+    logic sample_start;
+    logic [BAG_SLOT_W-1:0] bag;
+    logic [ORD_W-1:0] ord;
+    logic last;
+    fmt_e fmt;
+    logic [DIM_W-1:0] dim;
+    logic weighted;
+    logic [31:0] weight;
+  } row_meta_t;
+
+  typedef struct packed {
+    row_meta_t meta;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [ROW_LINES_W-1:0] lines;
+  } row_t;
+
+  typedef struct packed {
+    row_meta_t meta;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [ROW_LINES_W-1:0] lines;
+    logic port;
+  } iss_t;
+
+  typedef struct packed {
+    logic [LND_SLOT_W-1:0] slot;
+    logic [LND_LINE_W-1:0] ring;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [ROW_LINES_W-1:0] lines;
+    logic port;
+  } rd_req_t;
+
+  typedef struct packed {
+    logic [LND_SLOT_W-1:0] slot;
+    logic [LND_LINE_W-1:0] ring;
+    logic last;
+    logic err;
+    logic [LINE_W-1:0] data;
+  } lbeat_t;
+
+  // credits handed back to the scheduler in one cycle
+  typedef struct packed {
+    logic [5:0] lines;
+    logic [1:0] slots;
+    logic [1:0] readers;
+    logic [TBL_PORTS-1:0] ids;
+  } cred_t;
+
+  // row data into a reducer, two lines a beat
+  typedef struct packed {
+    row_meta_t meta;
+    logic [RBEAT_IDX_W-1:0] beat;
+    logic beat_last;
+    err_t err;
+    logic [RBEAT_W-1:0] data;
+  } rbeat_t;
+
+  // path partial into the merger, 16 FP32 a beat
+  typedef struct packed {
+    logic [BAG_SLOT_W-1:0] bag;
+    logic [PBEAT_IDX_W-1:0] beat;
+    logic beat_last;
+    err_t err;
+    logic [PART_LANES*32-1:0] data;
+  } pbeat_t;
+
+  typedef struct packed {
+    logic [BAG_SLOT_W-1:0] bag;
+    logic [JOB_TAG_W-1:0] tag;
+    logic [BATCH_W-1:0] sample;
+    logic [TABLE_W-1:0] table_id;
+    logic [DIM_W-1:0] dim;
+    pool_e pool;
+    ofmt_e ofmt;
+    logic [BAG_LEN_W-1:0] len;
+    logic [BAG_LEN_W-1:0] rows_on;
+    logic [BAG_LEN_W-1:0] rows_off;
+    err_t err;
+  } close_t;
+
+  // pooled vector into the output stage, 64 bytes a beat
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] keep;
+    logic last;
+    logic poison;
+    logic [JOB_TAG_W-1:0] tag;
+  } vbeat_t;
+
+  typedef struct packed {
+    logic [JOB_TAG_W-1:0] tag;
+    logic [BATCH_W-1:0] sample;
+    logic [TABLE_W-1:0] table_id;
+    err_t cause;
+  } errlog_t;
+
+  typedef struct packed {
+    logic enable;
+    logic stop;
+    logic full_credit;
+    logic [LND_LINE_W:0] merge_window;
+    logic [LND_LINE_W:0] sched_margin;
+  } cfg_t;
+
+  // register bus from msm_regs into msm_status, read data one cycle after the request
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic [9:0] addr;
+    logic [31:0] wdata;
+  } sreg_req_t;
+
+  typedef struct packed {
+    logic [31:0] rdata;
+    logic err;
+  } sreg_rsp_t;
+
+  // counted events, one pulse each per cycle
+  typedef struct packed {
+    logic on_busy;
+    logic on_stall;
+    logic off_busy;
+    logic off_stall;
+    logic off_wait;
+    logic on_row;
+    logic off_row;
+    logic bag_done;
+    logic merge_hit;
+    logic ecc_corr;
+    logic ecc_uncorr;
+    logic tbl0_beat;
+    logic tbl1_beat;
+    logic out_stall;
+  } stat_ev_t;
+
+  // register map, byte offsets on the AXI4-Lite port
+  localparam logic [15:0] REG_ID = 16'h0000;
+  localparam logic [15:0] REG_CTRL = 16'h0004;
+  localparam logic [15:0] REG_STATUS = 16'h0008;
+  localparam logic [15:0] REG_RING_PROD = 16'h000C;
+  localparam logic [15:0] REG_RING_CONS = 16'h0010;
+  localparam logic [15:0] REG_MERGE_WINDOW = 16'h0014;
+  localparam logic [15:0] REG_SCHED_MARGIN = 16'h0018;
+  localparam logic [15:0] REG_MAP_META = 16'h0020;
+  localparam logic [15:0] REG_MAP_CMD = 16'h0024;
+  localparam logic [15:0] REG_MAP_STAGE = 16'h0100;
+  localparam logic [15:0] REG_JOB_STATUS = 16'h0200;
+  localparam logic [15:0] REG_STAT_BASE = 16'h0400;
+  localparam logic [15:0] REG_RING_BASE = 16'h1000;
+
+  localparam logic [31:0] ID_VALUE = 32'h4D53_4D01;
+
+  // CTRL fields
+  localparam int CTRL_ENABLE = 0;
+  localparam int CTRL_STOP = 1;
+  localparam int CTRL_FULL_CREDIT = 2;
+
+  // STATUS fields
+  localparam int STATUS_IDLE = 0;
+  localparam int STATUS_HALTED = 1;
+
+  // MAP_CMD fields: table in [7:0], copy in [8], write in [9], busy in [31] on read
+  localparam int MAP_CMD_COPY = 8;
+  localparam int MAP_CMD_WRITE = 9;
+  localparam int MAP_CMD_BUSY = 31;
+
+  // status window, word offsets from REG_STAT_BASE
+  localparam logic [9:0] SREG_IRQ_STATUS = 10'h000;
+  localparam logic [9:0] SREG_IRQ_ENABLE = 10'h004;
+  localparam logic [9:0] SREG_ERRLOG_COUNT = 10'h010;
+  localparam logic [9:0] SREG_ERRLOG_OVERFLOW = 10'h014;
+  localparam logic [9:0] SREG_ERRLOG_HEAD0 = 10'h018;
+  localparam logic [9:0] SREG_ERRLOG_HEAD1 = 10'h01C;
+  localparam logic [9:0] SREG_ERRLOG_POP = 10'h020;
+  localparam logic [9:0] SREG_ECC_ADDR = 10'h024;
+  localparam logic [9:0] SREG_CYCLES = 10'h040;
+  localparam logic [9:0] SREG_ON_BUSY = 10'h044;
+  localparam logic [9:0] SREG_ON_STALL = 10'h048;
+  localparam logic [9:0] SREG_OFF_BUSY = 10'h04C;
+  localparam logic [9:0] SREG_OFF_STALL = 10'h050;
+  localparam logic [9:0] SREG_OFF_WAIT = 10'h054;
+  localparam logic [9:0] SREG_ON_ROWS = 10'h058;
+  localparam logic [9:0] SREG_OFF_ROWS = 10'h05C;
+  localparam logic [9:0] SREG_BAGS = 10'h060;
+  localparam logic [9:0] SREG_MERGES = 10'h064;
+  localparam logic [9:0] SREG_ECC_CORR = 10'h068;
+  localparam logic [9:0] SREG_ECC_UNCORR = 10'h06C;
+  localparam logic [9:0] SREG_TBL0_BEATS = 10'h070;
+  localparam logic [9:0] SREG_TBL1_BEATS = 10'h074;
+  localparam logic [9:0] SREG_OUT_STALL = 10'h078;
+  localparam logic [9:0] SREG_ERRORS = 10'h07C;
+
+  // IRQ bits
+  localparam int IRQ_JOB_DONE = 0;
+  localparam int IRQ_ERROR = 1;
+
+  // descriptor layouts, bit offsets within the 512-bit entry
+  localparam int JD_TAG_LSB = 0;
+  localparam int JD_COPY_BIT = 16;
+  localparam int JD_OMODE_BIT = 17;
+  localparam int JD_OFMT_BIT = 18;
+  localparam int JD_IRQ_BIT = 19;
+  localparam int JD_BATCH_LSB = 32;
+  localparam int JD_TABLES_LSB = 64;
+  localparam int JD_TLIST_LSB = 128;
+  localparam int JD_OUT_LSB = 192;
+  localparam int JD_BITMAP_LSB = 256;
+
+  localparam int TD_TABLE_LSB = 0;
+  localparam int TD_POOL_LSB = 8;
+  localparam int TD_OFFSETS_LSB = 64;
+  localparam int TD_INDICES_LSB = 128;
+  localparam int TD_WEIGHTS_LSB = 192;
+
+  function automatic job_desc_t job_decode(input logic [LINE_W-1:0] entry);
+    job_desc_t job;
+    job.tag = entry[JD_TAG_LSB+:JOB_TAG_W];
+    job.copy = entry[JD_COPY_BIT];
+    job.omode = omode_e'(entry[JD_OMODE_BIT]);
+    job.ofmt = ofmt_e'(entry[JD_OFMT_BIT]);
+    job.irq_en = entry[JD_IRQ_BIT];
+    job.batch = entry[JD_BATCH_LSB+:BATCH_W];
+    job.tables = entry[JD_TABLES_LSB+:NUM_T_W];
+    job.tlist_addr = entry[JD_TLIST_LSB+:ADDR_W];
+    job.out_addr = entry[JD_OUT_LSB+:ADDR_W];
+    job.bitmap_addr = entry[JD_BITMAP_LSB+:ADDR_W];
+    return job;
+  endfunction
+
+  // lines a row occupies, INT8 carries a 4-byte scale and bias after the padded elements
+  function automatic logic [ROW_LINES_W-1:0] row_lines(input fmt_e fmt, input logic [DIM_W-1:0] dim);
+    logic [11:0] bytes;
+    unique case (fmt)
+      FMT_FP32: bytes = {1'b0, dim, 2'b00};
+      FMT_BF16, FMT_FP16: bytes = {2'b00, dim, 1'b0};
+      default: bytes = ({3'b000, dim} + 12'd7) & ~12'd3;
+    endcase
+    return ROW_LINES_W'((bytes + 12'd63) >> 6);
+  endfunction
+
+  // table port of an off-chip row, hashed from the line address above the 4 KB page
+  function automatic logic port_hash(input logic [LINE_ADDR_W-1:0] line);
+    return ^line[LINE_ADDR_W-1:6];
+  endfunction
+
+endpackage
