@@ -187,10 +187,12 @@ package msm_pkg;
   } job_out_t;
 
   // rows
-  // tpos is the table's position in the job's table list and sample_start marks the
-  // first row of a sample on its tier; the lookahead scheduler keys its history on them
+  // tpos is the table's position in the job's table list, sample_start marks the first
+  // row of a sample on its tier and job_start the first of a job; the lookahead scheduler
+  // keys its history on them
   typedef struct packed {
     logic [TABLE_W-1:0] tpos;
+    logic job_start;
     logic sample_start;
     logic [BAG_SLOT_W-1:0] bag;
     logic [ORD_W-1:0] ord;
@@ -356,7 +358,7 @@ package msm_pkg;
   localparam int MAP_CMD_WRITE = 9;
   localparam int MAP_CMD_BUSY = 31;
 
-  // status window, word offsets from REG_STAT_BASE
+  // status window, byte offsets from REG_STAT_BASE
   localparam logic [9:0] SREG_IRQ_STATUS = 10'h000;
   localparam logic [9:0] SREG_IRQ_ENABLE = 10'h004;
   localparam logic [9:0] SREG_ERRLOG_COUNT = 10'h010;

@@ -1,0 +1,429 @@
+===========================
+Misima-EGR architecture
+===========================
+
+Misima-EGR splits every bag into its on-chip and off-chip rows and reduces
+the two parts on separate paths. The front end fetches the CSR arrays, looks
+up each row in the placement map and dispatches it to its tier. On-chip rows
+are read from 16 SECDED-protected SRAM banks. Off-chip rows pass through the
+lookahead scheduler, which paces their reads, and the read engine, which
+spreads them over two table ports; their data lands in the landing buffer,
+where a row already in flight can be shared. Each path has its own reducer.
+The bag merger adds the two path partials of a bag, applies the pooling mode
+and output format, and releases bags in order to the output stage.
+
+The behaviour at the ports and registers is specified in the interface
+specification. This document describes how the units produce it.
+
+.. code-block:: text
+
+   s_axil ----> msm_regs ----> msm_frontend ----------------- close records ----------.
+                  |  ^          |  CSR reads (m_axi_host)                             |
+                  v  |          |  lookup, bag split, tier tags                       v
+             msm_placement <----+                                                msm_merger --> msm_output --> m_axis_out
+                                |                                                  ^    ^           |
+                                +-- on-chip rows --> msm_onchip --> msm_reducer ---'    |           '--> m_axi_host (writes)
+   s_axi_load ------------------------------------> (banks, ECC)    (on)                |
+                                |                                                       |
+                                '-- off-chip rows -> msm_sched --> msm_landing --> msm_reducer
+                                                     (lookahead)   (merge dir)      (off)
+                                                                     |   ^
+                                                                     v   |
+                                                                    msm_rde <--> m_axi_tbl0, m_axi_tbl1
+
+   msm_status (counters, error log, interrupts) is read through msm_regs and drives o_irq.
+
+Units
+=====
+
+The unit boundaries and their ports are fixed by the top level (``msm_top``)
+and the shared types by ``msm_pkg``.
+
+Registers (``msm_regs``)
+------------------------
+
+The register unit decodes the AXI4-Lite port, holds the control registers,
+the ring indices, the map staging registers and the job ring, and forwards
+the status window (0x0400 to 0x07FF) to ``msm_status`` over a simple request
+bus whose read data returns one cycle later. Writes are executed one at a
+time in the order accepted.
+
+The job ring is 64 entries of 512 bits in a single-port RAM. A ring-word
+write is a read-modify-write of its entry. Each entry's copy bit is also kept
+in a flop when word 0 is written, so the set of copies named by the
+engine-owned entries (from ``RING_CONS`` to ``RING_PROD``) is a 64-bit OR
+reduction, evaluated for every ``MAP_CMD`` commit. A third pointer, the
+intake pointer, marks the next entry to offer to the front end; the entry is
+read from the RAM, decoded with ``job_decode()`` and offered while it lies
+before ``RING_PROD`` and ``CTRL.enable`` is 1 and ``CTRL.stop`` is 0. On each
+``i_done_valid`` pulse the unit writes ``JOB_STATUS`` and advances
+``RING_CONS`` at the same edge as the status unit sets the job-done
+interrupt.
+
+A ``MAP_CMD`` write sends one ``map_cmd_t`` to the placement map and holds
+its write response until ``o_rsp_valid`` returns. A read-back loads the
+response meta and word into the staging registers.
+
+Placement map (``msm_placement``)
+---------------------------------
+
+Each copy holds, per table, the meta (``D`` and range count) in flops reset
+to zero and the 1,536-bit range word in a single-port RAM of 512 words (both
+copies), built from twelve 256 x 256 macros. A lookup returns meta and word
+exactly two cycles after the request handshake with no backpressure. A
+pending map command takes the RAM before a lookup, so commands complete
+within a few cycles.
+
+Job front end (``msm_frontend``)
+--------------------------------
+
+The front end takes one job at a time from the register unit and may take
+the next while the previous one drains. It checks ``T``, reads the whole
+table list into a 256-entry table-descriptor RAM, looks up the meta of every
+listed table in the job's copy, and then sends the job record to the output
+stage, either with ``vectors = B * T`` or with the abort cause.
+
+The host manager keeps four in-order read streams, one ID each (table list,
+offsets, indices, weights). A stream issues a read only when its buffer has
+room for the whole response, so ``rready`` stays high and one stream can
+never block another. Offsets are fetched in blocks per table into a
+double-buffered offsets RAM. Each bag's indices, and its weights in
+weighted-sum mode, come as one or two bursts (two when the bag crosses a
+4 KB page).
+
+For each bag the front end reads the table's map word once, compares up to
+two indices per cycle against the 16 range bounds, and computes tier, line,
+line count and format (``msm_row_locate``). It tags each row with its bag
+slot, its ordinal on its tier and a last-on-tier flag. To know the flag, the
+most recent row of each tier is held back one step. At most one row per tier
+leaves per cycle, each tier in index order. Bag boundaries cost no cycle and
+a zero-length bag costs one. After the bag's last index the close record goes
+to the merger.
+
+Bag slots are a ring of 64. The front end holds a credit count of free slots
+(64 at reset), takes one per admitted bag and gets one back per
+``o_slot_free`` pulse of the merger. The slot number is the bag's sequence
+number modulo 64.
+
+Lookahead scheduler (``msm_sched``)
+-----------------------------------
+
+The scheduler receives off-chip rows in consumption order through a request
+queue of 256 rows and issues them in the same order, at most one per cycle,
+to the landing buffer. A row issues only when every credit is available:
+``lines`` landing lines, one landing slot, one reader-queue entry and one ID
+on its table port (chosen by ``port_hash``). It also issues only while the
+lines in use stay within the issue window described below.
+
+Its prediction follows the structure of the reference document
+Differentiating Prefetching for Irregular Data References (section 3). One
+sample plays the hot loop, and its tables, identified by table-list position,
+play the loop's load instructions.
+
+Index table
+  One entry per table position, kept in the order in which the tables appear
+  in a sample's off-chip row stream. Because a sample holds hundreds of
+  off-chip rows, the history that spans samples is held in the entry: the
+  lines of the table's latest bag, its next interval (off-chip lines of other
+  tables between its two latest bags), its degree (1 to 8) and a pointer to
+  its newest history entry.
+
+History ring
+  The last 256 issued rows, each with table position, line address, line
+  count, a generation tag and the paper's NextInterval field (rows issued
+  between this row and the same table's next row). A 1r1w RAM. An entry whose
+  generation tag no longer matches is ignored, so the ring never needs
+  clearing.
+
+At each sample boundary the scheduler compares the sample's off-chip table
+order with the index table and applies the four update cases of section 3.1:
+
+.. list-table:: Index-table updates at a sample boundary
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Action
+   * - first sample of a job
+     - index table rebuilt in the sample's order, degrees set to 1, history
+       generation advanced
+   * - same order as the previous sample
+     - bag lines, next intervals and history pointers updated
+   * - order changed, no new table
+     - as above, and the index-table order and pointers rewritten; a table
+       absent from this sample keeps its entry and its degree falls by one
+   * - order changed with a new table
+     - index table rebuilt in the new order, history generation advanced
+
+Tables drop out of the off-chip stream when their bag is empty or entirely
+on-chip, so the third case is the common one inside a job. A table present in
+consecutive samples gains one degree per sample up to 8.
+
+The walk of section 3.2 then runs as a small state machine, one index-table
+entry per cycle, from the entry of the next row to issue, wrapping into the
+following samples. Each entry carries a due distance (lines from the issue
+point to its next bag) and a count. When the walk reaches an entry whose due
+distance lies within the horizon and whose count is below its degree, the
+entry contributes its bag lines, its due distance grows by its bag lines plus
+its next interval, and its count rises by one. The horizon is the lines the
+off-chip reducer consumes over one memory latency at two lines per cycle,
+with the latency measured by the read engine (``i_latency``). The walk ends
+at the horizon or after eight passes. Its sum ``P`` sets the issue window
+``min(P + SCHED_MARGIN, landing lines)``. The walk runs beside issue and
+never searches a RAM on the issue path. ``CTRL.full_credit`` replaces the
+window with the full landing buffer.
+
+Off-chip read engine (``msm_rde``)
+----------------------------------
+
+The read engine turns each fresh row into one AR burst of ``lines`` beats on
+the row's port. Each port keeps a 128-entry ID free list. An ID maps to the
+row's landing slot and first ring line and is freed at RLAST, which also
+pulses ``o_id_ret`` for the scheduler. Responses are accepted out of order
+across IDs. Each beat goes to the landing buffer with its slot and ring line,
+and RREADY follows the landing buffer's ready through a skid buffer. An error
+response on any beat marks the beat, and the burst still completes. The unit
+measures the AR-to-RLAST latency and reports a running average on
+``o_latency``.
+
+Landing buffer and miss merge (``msm_landing``)
+-----------------------------------------------
+
+The buffer holds ``LANDING_BYTES / 64`` lines in eight single-port banks,
+line ``l`` in bank ``l mod 8``. Three rings are allocated in issue order: the
+line ring, the slot ring (lines / 4 entries) and the reader queue (one entry
+per slot). A fresh row takes consecutive lines (wrapping) and a slot, and
+sends a read request. Every issued row, fresh or merged, takes a reader-queue
+entry carrying its row metadata and the slot to read.
+
+Each cycle the buffer accepts one beat per table port into small per-bank
+write queues and reads two consecutive lines for the off-chip reducer.
+``rready`` falls only when a write queue is full. The reducer side walks the
+reader queue in order, reads a slot only after its last beat has landed, and
+frees a slot, in issue order, after its last reader.
+
+The merge directory is set-associative, hashed on line address and held in
+1r1w arrays. An entry is valid only while the slot ring still holds that
+slot for that line address, so a free needs no directory write. An insert is
+visible to the next cycle's row through a flop bypass. A row joins a slot in
+flight only when the slot covers at least the row's lines, the slot's first
+line is within ``MERGE_WINDOW`` lines of the allocation point and the slot
+has fewer than eight waiters. The window keeps a waiter from pinning
+in-flight lines, because frees are in issue order. A merged row hands back
+its lines, slot and ID credits at once through ``o_cred``. A poisoned slot
+poisons every reader.
+
+On-chip tier (``msm_onchip``)
+-----------------------------
+
+The tier has ``NUM_BANKS`` banks of 2,048 words of 576 bits (512 data and 64
+check bits), line ``l`` in bank ``l mod NUM_BANKS``, word ``l / NUM_BANKS``.
+Each bank is fifteen 2048 x 39 macros without a write mask, so a code word
+spans macros and any write narrower than a line is a read-modify-write of
+the whole line. Row reads enter in order. An arbiter grants up to two line
+reads per cycle to distinct banks from a small window of requests, and a
+reorder buffer returns lines in request order, two per beat, to the on-chip
+reducer. Load-port accesses share the arbiter and are granted within a
+bounded number of cycles.
+
+Each 64-bit word has a Hsiao (72,64) code. Data bit ``c`` has, as its column
+of the parity-check matrix, the ``c``-th eight-bit value of weight three in
+ascending order for ``c`` below 56, and the ``(c - 56)``-th value of weight
+five otherwise. Check bit ``r`` has the unit column. Word ``w`` of a line
+is stored as 72 bits from bit ``72w``, data in the low 64 bits and check
+bits above. A zero syndrome is clean, a syndrome equal
+to a column is corrected, and any other syndrome is uncorrectable.
+
+A corrected line is written back through a small scrub queue. When the queue
+is full the scrub is dropped and the next read corrects the line again. A
+load write cancels every scrub of its line, both in the queue and between
+the read and the queue. Scrubs and read-modify-writes write back any
+uncorrectable word that is not fully overwritten with its raw data and check
+bits.
+
+Reducer (``msm_reducer``, one per path)
+---------------------------------------
+
+The reducer has 64 FP32 lanes. Its pipeline is format unpack, INT8 dequantize
+(exact multiply, rounded add), weight multiply (two stages), and the
+accumulate add (three stages) into partial ``ord mod 4`` of the bag. Each
+input beat carries two lines, so BF16 and FP16 rows fill 64 lanes a cycle and
+FP32 rows 32. INT8 rows are staged until their last line, which holds the
+scale and bias, has arrived. Because the four partials of a bag are updated
+in rotation and an add takes three cycles, consecutive rows of a bag never
+wait on each other's result. When the bag's last row on the path is done,
+the partials are combined as ``(p0 + p1) + (p2 + p3)`` and sent to the
+merger at 16 FP32 per beat, overlapped with the next bag. The union of the
+rows' error flags travels with the partial.
+
+Bag merger (``msm_merger``)
+---------------------------
+
+The merger has 64 slots holding the close records and a 64 KB partial-sum
+SRAM of 1,024 words of 512 bits, 16 words per slot, in single-port banks
+interleaved by beat. The first partial of a slot is written, the second is
+read, added to it and written back. A slot is complete when its close record
+has arrived and every tier with rows has delivered. The release stage takes
+the oldest slot once complete, reads its vector, multiplies by ``R[n]`` in
+mean mode (a 1,024-entry constant table), rounds to the output format with 16
+lanes per cycle and sends the vector to the output stage. It pulses
+``o_slot_free`` and writes the log entry of a poisoned bag.
+
+Output stage (``msm_output``)
+-----------------------------
+
+The output stage takes the job records in order. In stream mode each vector
+becomes one packet. In memory mode the vector beats are written from the
+output address, the poison bitmap is collected in a buffer and written
+after the last vector, and the job completes when every write response has
+returned. Completions are issued strictly in job order.
+
+Status (``msm_status``)
+-----------------------
+
+The status unit holds the counters, the 32-entry error log and the interrupt
+registers. It accepts up to three log entries per cycle (front end, merger,
+output) and appends them in that order while there is room.
+
+Ordering and flow control
+=========================
+
+.. list-table:: Credits and ordered resources
+   :header-rows: 1
+   :widths: 24 22 30 24
+
+   * - Resource
+     - Taken
+     - Returned
+     - Credit held by
+   * - bag slot (64)
+     - front end, per admitted bag
+     - merger release, bag order
+     - front end
+   * - landing lines (``LANDING_BYTES / 64``)
+     - scheduler issue, ``lines`` per fresh row
+     - after the slot's last reader, issue order; at once for a merged row
+     - scheduler
+   * - landing slot (lines / 4)
+     - scheduler issue
+     - as landing lines
+     - scheduler
+   * - reader-queue entry (one per slot)
+     - scheduler issue, every row, fresh or merged
+     - when the off-chip reducer has read the row
+     - scheduler
+   * - table-port ID (128 per port)
+     - scheduler issue
+     - RLAST (``o_id_ret``); at once for a merged row
+     - scheduler counts, read engine allocates
+   * - host read-stream buffer space
+     - front end before AR
+     - as the data is consumed
+     - front end
+
+Merged rows need reader-queue entries without taking lines or slots, so the
+reader queue is a credit of its own; a bag of 1,024 copies of one row stops
+at the reader credit instead of overfilling the queue.
+
+Each path writes its partial into a slot reserved when the bag was admitted,
+so neither path can block the other. The off-chip path is issued, landed,
+read and freed in one order, so the off-chip reducer never waits on a row
+that cannot be issued. Output backpressure holds merger slots, which stops
+admission and then the front end, and every queue drains once the output
+moves. The front end dispatches rows in index order, so a full off-chip
+request queue also pauses on-chip dispatch; the 256-row request queue keeps
+this from limiting the target workloads.
+
+RAMs
+====
+
+Every array sits behind ``msm_ram_sp`` (single port) or ``msm_ram_1r1w`` (one
+read and one write port). Arrays of 4,096 bits or less are kept in flops.
+Queues that push and pop in the same cycle, the history ring and the merge
+directory use 1r1w arrays.
+
+.. list-table:: Arrays at full size
+   :header-rows: 1
+   :widths: 26 18 30 26
+
+   * - Array
+     - Size
+     - Organization
+     - Macros
+   * - on-chip tier
+     - 2 MB + ECC
+     - 16 banks of 2,048 x 576
+     - 15 x fakeram7_2048x39 per bank
+   * - landing buffer
+     - 64 KB
+     - 8 banks of 128 x 512
+     - fakeram7_256x256 pairs
+   * - partial-sum SRAM
+     - 64 KB
+     - 1,024 x 512 in banks
+     - fakeram7_256x256
+   * - placement map
+     - 96 KB
+     - 512 x 1,536 (two copies)
+     - 12 x fakeram7_256x256
+   * - job ring
+     - 4 KB
+     - 64 x 512
+     - 2 x fakeram7_64x256
+   * - table descriptors
+     - 16 KB
+     - 256 x 512
+     - 2 x fakeram7_256x256
+   * - history ring
+     - 256 entries
+     - 1r1w
+     - fakeregfile_128x64
+   * - merge directory
+     - set-associative
+     - 1r1w
+     - fakeregfile_128x64 or fakeregfile_64x64
+
+Budgets
+=======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Quantity
+     - Figure
+   * - off-chip peak
+     - two ports of 64 B, 128 B per cycle, one 256-byte row every two cycles
+   * - on-chip peak
+     - two lines, 128 B per cycle
+   * - combined peak, 128-element BF16 rows
+     - 1.0 row per cycle; the 0.9 target needs each path at 90%
+   * - bandwidth-delay product at 400 cycles
+     - 800 lines (51.2 KB) of the 1,024-line landing buffer
+   * - merge window
+     - 3/16 of the line ring (192 lines), within the 224 lines left beside the
+       bandwidth-delay product
+   * - IDs in flight, 256-byte rows
+     - about 100 of 128 per port
+   * - reducer
+     - 64 BF16 elements per cycle, one path's 128 B per cycle
+   * - merger per bag, ``D`` = 128
+     - 8 partial beats per path, 8 output beats in FP32
+   * - off-chip reducer wait, all rows off-chip
+     - one minus bus utilization, so the 10% wait target needs at least 90%
+       bus utilization in that run
+   * - bag slots in use, 50/50 mix
+     - about 12 typical, about 40 at worst, of 64
+   * - FP32 add, multiply
+     - three and two pipeline stages
+
+Configuration
+=============
+
+``NUM_BANKS`` (16) and ``LANDING_BYTES`` (65,536) are parameters of
+``msm_top``. Every other size is fixed by ``msm_pkg``. ``make synth``
+synthesizes the full size. ``make pnr`` places and routes two banks and a
+16 KB landing buffer from the same configuration and constraints, because the
+full-size design is beyond the layout flow's practical cell count. At the
+reduced size the tier holds 4,096 lines and the landing buffer 256 lines
+(64 slots), and ``MERGE_WINDOW`` resets to 48.

@@ -1,0 +1,1185 @@
+==========================
+Misima-EGR interface
+==========================
+
+Misima-EGR gathers embedding rows for a batch of samples and reduces each bag
+of rows to one pooled vector. Host software places every row of up to 256
+tables either in the on-chip tier (2 MB of SRAM with SECDED, loaded through
+its own AXI4 subordinate port) or in off-chip memory behind two 512-bit AXI4
+read ports, and records the placement in the engine's placement map. The host
+then writes job descriptors into a 64-entry job ring and advances the producer
+index. For each job the engine reads the table list and the CSR arrays
+(offsets, indices, optional weights) over the host port, fetches every row
+from its tier, pools each bag in FP32 and sends the pooled vectors, in job,
+sample and table order, either as AXI4-Stream packets or as AXI4 writes to
+memory. Jobs complete in ring order.
+
+This document specifies everything visible at the ports and registers. The
+register and descriptor offsets are also given by the register description
+and the generated C header of the software directory.
+
+Clock and reset
+===============
+
+The block has one clock (``i_clk``, 450 MHz target) and one synchronous
+active-low reset (``i_rst_n``). There is no clock-domain crossing.
+
+While ``i_rst_n`` is low, every ``valid`` and ``ready`` output of every port is
+low and ``o_irq`` is low, so no port accepts or offers a transfer. Reset
+returns every queue, counter, credit pool, pointer and state table to idle and
+every register to the reset value given in the register tables. In both map
+copies the row length ``D`` and the range count of every table reset to 0
+(not configured). SRAM contents are not cleared and are unknown until written.
+This covers the on-chip tier data, the placement-map ranges, the job ring
+entries and the ``JOB_STATUS`` words.
+
+AXI gives no way to abandon a transaction that is outstanding across a reset
+of one side. The reset is therefore shared with the AXI peers of every port
+(host memory, table memories, the register host, the load-port host and the
+stream sink), following the AXI reset rule. To reset the block alone, software
+sets ``CTRL.stop``, waits until ``STATUS.idle`` reads 1 (no job in flight and
+no transaction outstanding on any port other than the register port, at which
+point ``STATUS.halted`` also reads 1), and then asserts the reset. Jobs that
+were queued but not yet taken are discarded by the reset.
+
+An access presented on any port in the first cycle after reset ends is
+accepted and completes normally. It may see wait states, but no transfer is
+lost or refused because of the reset.
+
+Ports
+=====
+
+.. list-table:: Interfaces
+   :header-rows: 1
+   :widths: 22 26 22 30
+
+   * - Prefix
+     - Kind
+     - Widths
+     - Use
+   * - ``s_axil_``
+     - AXI4-Lite subordinate
+     - 16-bit address, 32-bit data
+     - registers, placement map, job ring, status
+   * - ``m_axi_host_``
+     - AXI4 manager, read and write
+     - 48-bit address, 512-bit data, 4-bit ID
+     - table lists, offsets, indices, weights; pooled vectors and poison
+       bitmaps in memory mode
+   * - ``m_axi_tbl0_``, ``m_axi_tbl1_``
+     - AXI4 manager, read only
+     - 48-bit address, 512-bit data, 7-bit ID
+     - off-chip row reads, at most 128 outstanding each
+   * - ``s_axi_load_``
+     - AXI4 subordinate, read and write
+     - 32-bit address, 512-bit data, 8-bit ID
+     - loading and reading back the on-chip tier
+   * - ``m_axis_out_``
+     - AXI4-Stream manager
+     - 512-bit data, ``tkeep``, ``tlast``, 17-bit ``tuser``
+     - pooled vectors in stream mode
+   * - ``o_irq``
+     - level output
+     - 1
+     - interrupt, high while an enabled interrupt status bit is set
+
+.. list-table:: Signals present on each interface
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Interface
+     - Signals
+   * - ``s_axil_``
+     - ``awaddr``, ``awvalid``, ``awready``, ``wdata``, ``wstrb``, ``wvalid``,
+       ``wready``, ``bresp``, ``bvalid``, ``bready``, ``araddr``, ``arvalid``,
+       ``arready``, ``rdata``, ``rresp``, ``rvalid``, ``rready``
+   * - ``m_axi_host_``
+     - ``arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``, ``arvalid``,
+       ``arready``, ``rid``, ``rdata``, ``rresp``, ``rlast``, ``rvalid``,
+       ``rready``, ``awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``,
+       ``awvalid``, ``awready``, ``wdata``, ``wstrb``, ``wlast``, ``wvalid``,
+       ``wready``, ``bid``, ``bresp``, ``bvalid``, ``bready``
+   * - ``m_axi_tbl0_``, ``m_axi_tbl1_``
+     - ``arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``, ``arvalid``,
+       ``arready``, ``rid``, ``rdata``, ``rresp``, ``rlast``, ``rvalid``,
+       ``rready``
+   * - ``s_axi_load_``
+     - ``awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``, ``awvalid``,
+       ``awready``, ``wdata``, ``wstrb``, ``wlast``, ``wvalid``, ``wready``,
+       ``bid``, ``bresp``, ``bvalid``, ``bready``, ``arid``, ``araddr``,
+       ``arlen``, ``arsize``, ``arburst``, ``arvalid``, ``arready``, ``rid``,
+       ``rdata``, ``rresp``, ``rlast``, ``rvalid``, ``rready``
+   * - ``m_axis_out_``
+     - ``tdata``, ``tkeep``, ``tlast``, ``tuser``, ``tvalid``, ``tready``
+
+Signals not listed (lock, cache, protection, QoS, region, user on the AXI4
+ports, ``tstrb``, ``tid`` and ``tdest`` on the stream) are absent. A peer that
+has them ties them to their defaults.
+
+Every port follows the AXI handshake rules: a valid never waits on the
+matching ready, and the payload is held stable while valid is high and ready
+is low.
+
+AXI4 manager rules
+------------------
+
+Every burst issued by the engine is INCR with 64-byte beats (``arsize`` and
+``awsize`` equal 6), starts on a 64-byte boundary and never crosses a 4 KB
+boundary. On the host port every write beat has all 64 strobes high.
+
+.. list-table:: IDs on the manager ports
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Stream
+     - ID
+     - Notes
+   * - table-list reads
+     - 0
+     - host port read channel
+   * - offsets reads
+     - 1
+     - host port read channel
+   * - indices reads
+     - 2
+     - host port read channel
+   * - weights reads
+     - 3
+     - host port read channel
+   * - vector and bitmap writes
+     - 0
+     - host port write channel
+   * - row reads
+     - 0 to 127
+     - each table port; an ID is not reused while outstanding
+
+Read data may return in any order across IDs and may be interleaved beat by
+beat between bursts of different IDs. Data of one ID returns in request order,
+as AXI requires. A row read is one burst of ``lines`` beats
+(``arlen`` = ``lines`` - 1, at most 15) at byte address ``line * 64``. It goes
+to table port ``p``, where ``p`` is the exclusive OR of byte-address bits 47 to
+12 (line-address bits 41 to 6).
+
+The engine reads from host memory only 64-byte lines that hold data it needs
+(table descriptors of a job it checks, ``offsets[0..B]`` of each table, and
+the indices and weights of bags it fetches). It may read a line more than
+once. It writes only the output and bitmap regions of memory-mode jobs.
+
+Stream rules
+------------
+
+``tdata`` bytes whose ``tkeep`` bit is low are zero. ``tuser`` is constant over
+a packet. Backpressure on ``tready`` stalls the output and, once internal
+queues fill, job processing, but it never changes any result.
+
+Jobs
+====
+
+Job ring
+--------
+
+The job ring holds 64 entries of 64 bytes at register offset ``0x1000``.
+Entry ``e`` occupies offsets ``0x1000 + 64e`` to ``0x103F + 64e``, and 32-bit
+word ``w`` of the entry holds descriptor bits ``32w + 31`` to ``32w``.
+
+``RING_PROD`` and ``RING_CONS`` are 7-bit free-running indices. Entry number is
+the index modulo 64. The ring is empty when the indices are equal and full
+when ``(RING_PROD - RING_CONS) mod 128 = 64``. The entries from ``RING_CONS``
+up to but not including ``RING_PROD`` belong to the engine. Software writes a
+descriptor into a free entry and then advances ``RING_PROD``. The engine takes
+jobs in ring order while ``CTRL.enable`` is 1 and ``CTRL.stop`` is 0. It may
+start job ``j + 1`` while job ``j`` drains. When a job completes, its status
+is written to ``JOB_STATUS`` and ``RING_CONS`` advances by one.
+
+Job descriptor
+--------------
+
+Bits not listed are reserved. Software writes them as zero and the engine
+ignores them.
+
+.. list-table:: Job descriptor (64 bytes)
+   :header-rows: 1
+   :widths: 18 12 14 56
+
+   * - Field
+     - Bits
+     - Word, bits
+     - Meaning
+   * - ``tag``
+     - 15:0
+     - 0, 15:0
+     - job tag, returned in ``JOB_STATUS``, ``tuser`` and the error log
+   * - ``copy``
+     - 16
+     - 0, 16
+     - placement-map copy used by every lookup of the job
+   * - ``omode``
+     - 17
+     - 0, 17
+     - output mode: 0 stream, 1 memory
+   * - ``ofmt``
+     - 18
+     - 0, 18
+     - output format: 0 FP32, 1 BF16
+   * - ``irq_en``
+     - 19
+     - 0, 19
+     - set ``IRQ_STATUS.job_done`` when the job completes
+   * - ``batch``
+     - 55:32
+     - 1, 23:0
+     - ``B``, number of samples (0 to 16,777,215)
+   * - ``tables``
+     - 72:64
+     - 2, 8:0
+     - ``T``, number of tables in the table list (valid 1 to 256)
+   * - ``tlist_addr``
+     - 175:128
+     - 4 and 5, 47:0
+     - byte address of the table list
+   * - ``out_addr``
+     - 239:192
+     - 6 and 7, 47:0
+     - byte address of the output region (memory mode)
+   * - ``bitmap_addr``
+     - 303:256
+     - 8 and 9, 47:0
+     - byte address of the poison bitmap (memory mode)
+
+A 48-bit address field occupies the whole of its lower word and bits 15:0 of
+its upper word.
+
+Table list
+----------
+
+The table list holds ``T`` table descriptors of 64 bytes each, descriptor
+``t`` at ``tlist_addr + 64t``. The same table number may appear more than once
+in a list.
+
+.. list-table:: Table descriptor (64 bytes)
+   :header-rows: 1
+   :widths: 18 12 14 56
+
+   * - Field
+     - Bits
+     - Word, bits
+     - Meaning
+   * - ``table``
+     - 7:0
+     - 0, 7:0
+     - table number, 0 to 255, selecting the placement-map entry
+   * - ``pool``
+     - 9:8
+     - 0, 9:8
+     - pooling mode: 0 sum, 1 mean, 2 weighted sum, 3 reserved
+   * - ``offsets_addr``
+     - 111:64
+     - 2 and 3, 47:0
+     - byte address of the offsets array
+   * - ``indices_addr``
+     - 175:128
+     - 4 and 5, 47:0
+     - byte address of the indices array
+   * - ``weights_addr``
+     - 239:192
+     - 6 and 7, 47:0
+     - byte address of the weights array, read in weighted-sum mode only
+
+Alignment
+---------
+
+``tlist_addr``, ``out_addr`` and ``bitmap_addr`` are 64-byte aligned. Their
+bits 5:0 are ignored and taken as zero. ``offsets_addr``, ``indices_addr`` and
+``weights_addr`` are 4-byte aligned. Their bits 1:0 are ignored and taken as
+zero.
+
+CSR arrays
+----------
+
+For each table of a job the offsets array holds ``B + 1`` unsigned 32-bit
+values, the indices array unsigned 32-bit row numbers and the weights array
+FP32 values, one per index, all little-endian. Bag ``(s, t)`` of sample ``s``
+and table-list position ``t`` holds the indices at array positions
+``offsets[s]`` to ``offsets[s+1] - 1`` of table ``t``'s arrays, with the
+weights at the same positions. Its length ``n = offsets[s+1] - offsets[s]``
+is 0 to 1,024. ``offsets[0]`` need not be zero. Element ``k`` of an array lies
+at byte address ``base + 4k``, computed in 48 bits.
+
+Job rules
+---------
+
+A job with ``T`` between 1 and 256 and ``B`` of at least 1 proceeds as
+follows. The engine reads the whole table list and checks it before the job's
+first bag. The check fails when a table-list read returns an error response,
+when a descriptor has pooling mode 3, or when a descriptor names a table
+whose ``D`` is 0 in the job's map copy. A job that passes emits exactly
+``B * T`` vectors, one per bag, including zero-length and poisoned bags, in
+sample order and, within a sample, in table-list order.
+
+A job that is aborted emits no vectors and performs no writes. It completes
+in its ring order with a nonzero error status and writes one error-log entry.
+
+The first row of the following table that matches a job decides its outcome.
+
+.. list-table:: Job outcomes
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Condition
+     - Outcome
+   * - ``T`` is 0 or greater than 256
+     - aborted with ``table_bad``, table list not read
+   * - ``T`` valid and ``B`` = 0
+     - completes successfully with status 0, no vectors, no reads of the
+       table list, no writes
+   * - any beat of the table-list read has a response other than OKAY
+     - aborted with ``tlist_resp`` only
+   * - a descriptor has pooling mode 3, or names a table with ``D`` = 0 in
+       the job's copy
+     - aborted with ``table_bad``
+   * - otherwise
+     - ``B * T`` vectors; status 0 unless an output write fails
+
+Placement map
+=============
+
+The placement map holds, for each of the two copies and each of the 256
+tables, a row length ``D``, a range count and 16 row ranges. Each job names
+the copy that every one of its lookups uses, so the tier and address of every
+row follow from the ring contents alone.
+
+.. list-table:: Map entry of one table in one copy
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Field
+     - Values
+     - Meaning
+   * - ``D``
+     - 0 to 256
+     - elements per row, 0 means not configured
+   * - ``count``
+     - 0 to 16
+     - number of valid ranges, ranges 0 to ``count - 1``
+   * - ``last_row[r]``
+     - 32 bits
+     - last row number of range ``r``, inclusive
+   * - ``stride[r]``
+     - 16 bits
+     - lines between consecutive rows of range ``r``
+   * - ``base[r]``
+     - 42 bits
+     - line of the range's first row
+   * - ``tier[r]``
+     - 1 bit
+     - 0 off-chip, 1 on-chip
+   * - ``fmt[r]``
+     - 2 bits
+     - row format: 0 FP32, 1 BF16, 2 FP16, 3 INT8
+
+Ranges are consecutive. Range ``r`` covers rows ``first_row[r]`` to
+``last_row[r]``, where ``first_row[0] = 0`` and
+``first_row[r] = last_row[r-1] + 1``. Row index ``x`` belongs to the
+lowest-numbered valid range ``r`` with ``x <= last_row[r]``. An index above ``last_row`` of every valid range is an
+address error (with ``count`` = 0 every index is an address error). The row's
+line is ``base[r] + (x - first_row[r]) * stride[r]``, computed modulo 2^42,
+and the row occupies ``lines`` consecutive lines, given by its format and
+``D`` (see Row formats).
+
+For an off-chip row the byte address is ``line * 64``. A row whose lines cross
+a 4 KB page (``line mod 64 + lines > 64``) is an address error. For an
+on-chip row the line is a tier line, and ``line + lines > TIER_LINES`` is an
+address error, where ``TIER_LINES = NUM_BANKS * 2048`` (32,768 at full size,
+4,096 at the reduced size). A row with an address error is not read and
+poisons its bag.
+
+Map copies
+----------
+
+A ``MAP_CMD`` write that commits to a copy named by any ring entry between
+``RING_CONS`` and ``RING_PROD`` is refused with SLVERR and changes nothing. A
+copy therefore never changes under a queued or draining job, and software
+learns that a copy is free again from ``RING_CONS``. The usual update is to
+write the idle copy, queue the following jobs naming it, and rewrite the
+first copy once every job naming it has completed.
+
+Staging and commit
+------------------
+
+Map entries are written through staging registers. Software writes ``D`` and
+``count`` into ``MAP_META`` and the 1,536-bit map word into the 48
+``MAP_STAGE`` registers, then writes ``MAP_CMD`` with the table, the copy and
+``write`` = 1. The whole entry (meta and word) is replaced at once. A
+``MAP_CMD`` write with ``write`` = 0 reads the entry of (copy, table) back
+into ``MAP_META`` and ``MAP_STAGE``. The word of an entry never committed
+reads back unknown, and its meta reads 0.
+
+Range ``r`` occupies bits ``96r + 95`` to ``96r`` of the map word, and
+``MAP_STAGE[w]`` holds word bits ``32w + 31`` to ``32w``, so range ``r`` is in
+``MAP_STAGE[3r]`` to ``MAP_STAGE[3r + 2]``.
+
+.. list-table:: Range layout within its 96 bits
+   :header-rows: 1
+   :widths: 18 14 34 34
+
+   * - Field
+     - Bits
+     - Stage word, bits
+     - Notes
+   * - ``last_row``
+     - 31:0
+     - ``3r``, 31:0
+     -
+   * - ``stride``
+     - 47:32
+     - ``3r+1``, 15:0
+     -
+   * - ``base``
+     - 89:48
+     - ``3r+1``, 31:16 and ``3r+2``, 25:0
+     - base bits 15:0 in the first, 41:16 in the second
+   * - ``tier``
+     - 90
+     - ``3r+2``, 26
+     -
+   * - ``fmt``
+     - 92:91
+     - ``3r+2``, 28:27
+     -
+   * - reserved
+     - 95:93
+     - ``3r+2``, 31:29
+     - written as zero
+
+A ``MAP_CMD`` commit is refused with SLVERR, changing nothing, when
+``MAP_META`` holds ``D`` above 256 or ``count`` above 16.
+
+Row formats
+===========
+
+Every row starts on a 64-byte line and occupies ``ceil(bytes / 64)`` lines,
+at most 16. Elements are little-endian.
+
+.. list-table:: Row formats
+   :header-rows: 1
+   :widths: 12 24 64
+
+   * - Format
+     - Bytes per row
+     - Layout
+   * - FP32
+     - ``4D``
+     - element ``e`` at byte ``4e``
+   * - BF16
+     - ``2D``
+     - element ``e`` at byte ``2e``
+   * - FP16
+     - ``2D``
+     - element ``e`` at byte ``2e``
+   * - INT8
+     - ``P + 4``, ``P = 4 * ceil(D / 4)``
+     - signed element ``e`` at byte ``e``, FP16 scale at byte ``P``, FP16 bias
+       at byte ``P + 2``
+
+Bytes of a row's lines beyond the row's bytes are ignored (their ECC is
+still checked on the on-chip tier).
+
+Arithmetic
+==========
+
+All arithmetic is IEEE 754 binary32 with round to nearest even. Subnormal
+inputs and results are kept, never flushed. Every NaN result is the canonical
+quiet NaN ``0x7FC00000``. The results below are bit-exact functions of the
+inputs and do not depend on timing, backpressure, merges or the order of
+memory responses.
+
+Element value
+  BF16 and FP16 elements convert to FP32 exactly. An INT8 element ``q``
+  becomes ``q * scale + bias`` with the scale and bias converted to FP32, the
+  product exact in FP32 and the add rounded. In weighted-sum mode the value
+  is multiplied by the FP32 weight of its index and rounded. Sum and mean
+  modes do no multiply.
+
+Path partials
+  The tier of every row comes from the map copy the job names. On each path
+  (on-chip and off-chip) the rows of a bag that lie on that tier are numbered
+  0, 1, 2 and so on in index order. Row ``i`` of a path is added into partial
+  ``i mod 4``, element by element. The four partials start at +0.0 for every
+  bag and every row is added, so a single row ``x`` gives ``x + 0``. The path
+  partial is ``(p0 + p1) + (p2 + p3)``.
+
+Bag result
+  The bag sum is ``on + off`` when both paths had rows (on-chip partial as
+  the first operand), the one path's partial when only one path had rows, and
+  +0.0 when neither had (zero-length bag). Mean mode multiplies the sum by
+  ``R[n]``, the FP32 value nearest ``1/n`` (ties to even) for bag length
+  ``n``, and rounds. A zero-length bag gives +0.0 in every mode.
+
+Output rounding
+  FP32 output is the bag result. BF16 output rounds it to nearest even, and a
+  NaN becomes ``0x7FC0``.
+
+Output
+======
+
+Vectors leave in job order, within a job in sample order, and within a sample
+in table-list order. A vector has the ``D`` elements of its table. Element
+``e`` of an FP32 vector is at byte ``4e`` and of a BF16 vector at byte
+``2e``.
+
+.. list-table:: Vector size
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Output format
+     - Beats per vector
+     - Valid bytes
+   * - FP32
+     - ``ceil(D / 16)``
+     - ``4D``
+   * - BF16
+     - ``ceil(D / 32)``
+     - ``2D``
+
+A poisoned vector has all elements zero and is flagged as poisoned.
+
+Stream mode
+-----------
+
+Each vector is one packet. ``tlast`` is high on its last beat. ``tkeep`` is
+all ones on every beat except the last, where bit ``k`` is high for byte
+``k`` below the vector's remaining valid bytes.
+
+.. list-table:: tuser
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bits
+     - Meaning
+   * - 0
+     - poison, 1 for a poisoned vector
+   * - 16:1
+     - job tag
+
+Memory mode
+-----------
+
+Beat ``k`` of the job's vector stream is written to ``out_addr + 64k``, so the
+vectors lie back to back from the output address, each padded to a whole
+number of 64-byte beats. Padding bytes are written as zero. After the vectors
+the engine writes the poison bitmap of ``ceil(B * T / 512)`` beats to
+``bitmap_addr``. Bit ``v`` of the bitmap (byte ``v / 8``, bit ``v mod 8``) is
+1 when vector ``v`` of the job, counted in output order from 0, is poisoned.
+Bitmap bits beyond the job's last vector are written as zero. Write bursts
+are of free length and never cross 4 KB, and the engine may write the
+vectors and bitmap of job ``j + 1`` before job ``j`` completes.
+
+Completion
+----------
+
+Jobs complete in ring order. A stream-mode job completes when the last beat
+of its last vector is accepted. A memory-mode job completes when the write
+responses of all its vector and bitmap writes have returned. An aborted job
+or a job with ``B`` = 0 completes once every earlier job has completed.
+
+At completion, at one clock edge, ``JOB_STATUS[e]`` of the job's entry ``e``
+is written, ``RING_CONS`` advances by one, and ``IRQ_STATUS.job_done`` is set
+when the descriptor's ``irq_en`` is 1.
+
+A write error response (SLVERR or DECERR) on a memory-mode write does not
+stop the job. Its remaining writes are issued, and the job completes with
+``out_resp`` in its status and one error-log entry.
+
+On-chip tier load port
+======================
+
+The load port reads and writes the on-chip tier. Byte address ``a`` maps to
+tier line ``a / 64``, and beat ``k`` of a burst addresses
+``(addr & ~63) + 64k``. Only INCR bursts of 64-byte beats are supported,
+with 1 to 256 beats.
+
+A beat whose 64 strobes are all high replaces the line. Any other strobe
+pattern is a read-modify-write of the whole line, in which bytes with strobe
+low keep their contents. A beat with no strobe high changes nothing. The
+write response of a burst is returned after every beat has been written, so
+a read or row read issued after the response sees the new data. Read data of
+one burst returns in order, and bursts are answered in the order accepted,
+independently on the read and write channels. The load port is never starved
+by row reads.
+
+.. list-table:: Load-port responses
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Case
+     - Response
+   * - INCR, size 6, every beat inside the tier
+     - OKAY
+   * - ``awsize`` or ``arsize`` other than 6, or burst type other than INCR
+     - SLVERR; no beat written, read beats return zero data
+   * - beats at or beyond ``TIER_LINES * 64``
+     - those beats are not written and reads return zero data with DECERR;
+       the write response is DECERR when any beat was beyond the tier
+   * - read of a line with an uncorrectable word
+     - that beat returns the raw stored data with SLVERR
+   * - partial write to a line with an uncorrectable word not fully covered
+       by the strobes
+     - the write response is SLVERR (see ECC)
+
+ECC
+---
+
+Each 64-bit word of the tier (eight per line) carries its own (72,64) SECDED
+code. The check bits are not visible at the ports. Every read of a line (row
+read, load read or the read of a read-modify-write) checks all eight words.
+
+A correctable error is corrected in the data returned, the read is counted in
+``ECC_CORR``, the line is recorded in ``ECC_ADDR``, and the corrected line is
+written back through the scrub queue. A line read again before its scrub is
+written is corrected and counted again. A load-port write to a line cancels
+every scrub of that line, queued or in flight.
+
+An uncorrectable error on a row read poisons the row's bag (``ecc_uncorr``).
+Every uncorrectable read is counted in ``ECC_UNCORR``. A scrub or
+read-modify-write writes back any word that was uncorrectable and is not
+fully overwritten with its raw stored data and check bits, so the word stays
+detectably bad. Only a write of all eight bytes of the
+word repairs it.
+
+SRAM contents are unknown after power-up, so software must initialize every
+line it uses with a full-line write before any row read of it.
+
+Registers
+=========
+
+The register port is AXI4-Lite with a 16-bit byte address and 32-bit data.
+Address bits 1:0 are ignored. The port answers OKAY except where stated.
+
+.. list-table:: Access rules
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - Rule
+   * - byte strobes
+     - every write must have all four strobes high; a write with any strobe
+       low is refused
+   * - RO register written
+     - refused
+   * - WO register read
+     - SLVERR, returns 0
+   * - reserved bits
+     - read 0, writes ignored
+   * - unmapped address
+     - SLVERR; reads return 0
+   * - refused write
+     - SLVERR, no state changes
+   * - write order
+     - writes take effect in the order accepted, and the write response is
+       returned after the write has taken effect
+   * - read and write in the same cycle
+     - a read of a location written in the same cycle returns the old or the
+       new value, order free
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 16 20 8 14 42
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x4D534D01
+     - block identifier and version
+   * - 0x0004
+     - ``CTRL``
+     - RW
+     - 0
+     - enable, stop, scheduler override
+   * - 0x0008
+     - ``STATUS``
+     - RO
+     - 0x1
+     - idle and halted
+   * - 0x000C
+     - ``RING_PROD``
+     - RW
+     - 0
+     - job ring producer index
+   * - 0x0010
+     - ``RING_CONS``
+     - RO
+     - 0
+     - job ring consumer index
+   * - 0x0014
+     - ``MERGE_WINDOW``
+     - RW
+     - see text
+     - miss-merge window in landing lines
+   * - 0x0018
+     - ``SCHED_MARGIN``
+     - RW
+     - 64
+     - scheduler margin in landing lines
+   * - 0x0020
+     - ``MAP_META``
+     - RW
+     - 0
+     - staged ``D`` and range count
+   * - 0x0024
+     - ``MAP_CMD``
+     - RW
+     - 0
+     - map commit or read-back command
+   * - 0x0100 + 4w
+     - ``MAP_STAGE[w]``, w = 0 to 47
+     - RW
+     - unknown
+     - staged map word
+   * - 0x0200 + 4e
+     - ``JOB_STATUS[e]``, e = 0 to 63
+     - RO
+     - unknown
+     - status of the last job completed in entry ``e``
+   * - 0x0400
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - interrupt status
+   * - 0x0404
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - interrupt enable
+   * - 0x0410
+     - ``ERRLOG_COUNT``
+     - RO
+     - 0
+     - entries in the error log, 0 to 32
+   * - 0x0414
+     - ``ERRLOG_OVERFLOW``
+     - RO
+     - 0
+     - entries dropped because the log was full
+   * - 0x0418
+     - ``ERRLOG_HEAD0``
+     - RO
+     - 0
+     - oldest entry, first word
+   * - 0x041C
+     - ``ERRLOG_HEAD1``
+     - RO
+     - 0
+     - oldest entry, second word
+   * - 0x0420
+     - ``ERRLOG_POP``
+     - WO
+     - 0
+     - any write removes the oldest entry
+   * - 0x0424
+     - ``ECC_ADDR``
+     - RO
+     - 0
+     - tier line of the latest corrected read
+   * - 0x0440 to 0x047C
+     - counters
+     - RO
+     - 0
+     - performance and event counters
+   * - 0x1000 + 64e + 4w
+     - ``RING[e][w]``
+     - RW
+     - unknown
+     - job ring, entry ``e``, word ``w``
+
+Every other address in 0x0000 to 0xFFFF is unmapped.
+
+CTRL
+----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 10 62
+
+   * - Field
+     - Bits
+     - Reset
+     - Meaning
+   * - ``enable``
+     - 0
+     - 0
+     - jobs are taken from the ring only while 1
+   * - ``stop``
+     - 1
+     - 0
+     - while 1 no further job is taken; jobs already taken complete
+   * - ``full_credit``
+     - 2
+     - 0
+     - 1 replaces the scheduler's prediction with the full credit window;
+       results are unchanged
+
+Clearing ``enable`` or setting ``stop`` takes effect for every job not yet
+taken when the write response is returned. A job taken before runs to
+completion.
+
+STATUS
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 10 62
+
+   * - Field
+     - Bits
+     - Reset
+     - Meaning
+   * - ``idle``
+     - 0
+     - 1
+     - every job taken has completed, and no transaction is outstanding on
+       the host, table or load ports and no stream beat is pending
+   * - ``halted``
+     - 1
+     - 0
+     - ``CTRL.stop`` is 1 and ``idle`` is 1; the block may then be reset alone
+
+Jobs waiting in the ring but not taken do not clear ``idle``.
+
+RING_PROD and RING_CONS
+-----------------------
+
+Both hold a 7-bit index in bits 6:0. ``RING_CONS`` advances only when a job
+completes. A write to ``RING_PROD`` is accepted only when
+``(new - RING_CONS) mod 128 <= 64`` and
+``(new - RING_CONS) mod 128 >= (old - RING_CONS) mod 128``, that is when the
+ring does not overflow and the index does not move back. Otherwise it is
+refused with SLVERR. From the write response on, the new entries belong to the
+engine.
+
+A write to a ring word of an entry owned by the engine is refused with
+SLVERR. Reads of ring entries are always allowed and return the stored
+words.
+
+MERGE_WINDOW and SCHED_MARGIN
+-----------------------------
+
+Both hold an 11-bit count of landing-buffer lines in bits 10:0, and neither
+affects any result.
+
+``MERGE_WINDOW`` bounds the miss merge. An off-chip row joins a read already
+in flight for the same line only when that read's first landing line is at
+most ``MERGE_WINDOW`` lines behind the current allocation point, the read
+covers at least as many lines as the row, and fewer than eight rows have
+already joined it. The value 0 disables merging. The reset value is 3/16 of
+the landing buffer's lines, 192 at full size (64 KB) and 48 at the reduced
+size (16 KB).
+
+``SCHED_MARGIN`` is added to the scheduler's prediction of the lines the
+off-chip reducer consumes over one memory latency, and sets how far the issue
+point may run ahead of the reducer. Its reset value is 64.
+
+MAP_META and MAP_CMD
+--------------------
+
+.. list-table:: MAP_META
+   :header-rows: 1
+   :widths: 18 10 10 62
+
+   * - Field
+     - Bits
+     - Reset
+     - Meaning
+   * - ``count``
+     - 4:0
+     - 0
+     - range count, 0 to 16
+   * - ``dim``
+     - 13:5
+     - 0
+     - ``D``, 0 to 256
+
+.. list-table:: MAP_CMD
+   :header-rows: 1
+   :widths: 18 10 10 62
+
+   * - Field
+     - Bits
+     - Reset
+     - Meaning
+   * - ``table``
+     - 7:0
+     - 0
+     - table number
+   * - ``copy``
+     - 8
+     - 0
+     - map copy
+   * - ``write``
+     - 9
+     - 0
+     - 1 commits the staging registers, 0 reads the entry back into them
+   * - ``busy``
+     - 31
+     - 0
+     - RO, 1 while a command is in progress
+
+Every ``MAP_CMD`` write starts a command unless it is refused. Only commits
+can be refused, and a read-back never is. The write response returns when the
+command has completed, so a later access sees its effect. ``busy`` can read 1
+only to a read issued while the write is in progress.
+
+JOB_STATUS
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``err``
+     - 7:0
+     - job error causes, 0 for success (bit layout as in the Errors table)
+   * - ``tag``
+     - 31:16
+     - job tag
+
+The job error causes are ``tlist_resp`` and ``table_bad`` for an aborted job
+and ``out_resp`` for a failed output write. Poisoned bags do not set bits in
+``JOB_STATUS``. They are reported by ``tuser``, the bitmap and the error log.
+
+Interrupts
+----------
+
+.. list-table:: IRQ_STATUS and IRQ_ENABLE
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Field
+     - Bits
+     - Set by
+   * - ``job_done``
+     - 0
+     - completion of a job whose descriptor has ``irq_en`` = 1
+   * - ``error``
+     - 1
+     - every error-log entry, including entries dropped because the log is
+       full
+
+``o_irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero, and follows
+it one cycle later. A status bit
+that is set and cleared in the same cycle stays set.
+
+Error log
+---------
+
+The error log is a queue of 32 entries. ``ERRLOG_HEAD0`` and ``ERRLOG_HEAD1``
+show the oldest entry and read 0 when the log is empty. A write to
+``ERRLOG_POP`` removes the oldest entry and has no effect on an empty log.
+
+.. list-table:: Error-log entry
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Word
+     - Bits
+     - Field
+   * - ``ERRLOG_HEAD0``
+     - 7:0
+     - table number (0 where the entry concerns no table)
+   * - ``ERRLOG_HEAD0``
+     - 31:8
+     - sample (0 where the entry concerns no sample)
+   * - ``ERRLOG_HEAD1``
+     - 7:0
+     - causes (bit layout as in the Errors table)
+   * - ``ERRLOG_HEAD1``
+     - 31:16
+     - job tag
+
+An entry that arrives while the log holds 32 entries is dropped and counts in
+``ERRLOG_OVERFLOW``. A pop in the same cycle does not make room for it.
+Entries of poisoned bags appear in output order. The order between entries
+from different sources (aborted jobs, poisoned bags, output write errors) is
+free.
+
+Counters
+--------
+
+Every counter is 32 bits, read-only, reset to 0 and wrapping.
+
+.. list-table:: Counters
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x0440
+     - ``CYCLES``
+     - clock cycles since reset
+   * - 0x0444
+     - ``ON_BUSY``
+     - cycles in which the on-chip reducer has a bag in progress
+   * - 0x0448
+     - ``ON_STALL``
+     - ``ON_BUSY`` cycles in which no on-chip row data is offered to it
+   * - 0x044C
+     - ``OFF_BUSY``
+     - cycles in which the off-chip reducer has a bag in progress
+   * - 0x0450
+     - ``OFF_STALL``
+     - ``OFF_BUSY`` cycles in which no off-chip row data is offered to it
+   * - 0x0454
+     - ``OFF_WAIT``
+     - cycles in which the next off-chip row to be reduced has been issued
+       but has not fully landed
+   * - 0x0458
+     - ``ON_ROWS``
+     - rows dispatched to the on-chip tier
+   * - 0x045C
+     - ``OFF_ROWS``
+     - rows dispatched to the off-chip path
+   * - 0x0460
+     - ``BAGS``
+     - vectors released, poisoned ones included
+   * - 0x0464
+     - ``MERGES``
+     - off-chip rows that joined a read in flight instead of issuing one
+   * - 0x0468
+     - ``ECC_CORR``
+     - tier line reads with at least one corrected word
+   * - 0x046C
+     - ``ECC_UNCORR``
+     - tier line reads with at least one uncorrectable word
+   * - 0x0470
+     - ``TBL0_BEATS``
+     - read data beats accepted on table port 0
+   * - 0x0474
+     - ``TBL1_BEATS``
+     - read data beats accepted on table port 1
+   * - 0x0478
+     - ``OUT_STALL``
+     - cycles with ``m_axis_out_tvalid`` high and ``tready`` low
+   * - 0x047C
+     - ``ERRORS``
+     - error-log entries generated, dropped ones included
+
+Row counts exclude rows with an address error. ``ECC_ADDR`` holds the tier
+line of the most recent read with a corrected word, and 0 until the first.
+
+Errors
+======
+
+Every error other than a corrected ECC error writes one error-log entry and
+sets ``IRQ_STATUS.error``. A poisoned bag leaves as an all-zero vector marked
+as poisoned, in its normal place in the output order, and its log entry is
+written when it is released, with the union of its causes. Poisoning never
+changes the number or order of vectors.
+
+.. list-table:: Error causes
+   :header-rows: 1
+   :widths: 6 13 41 40
+
+   * - Bit
+     - Cause
+     - Detected when
+     - Effect
+   * - 0
+     - ``row_resp``
+     - any beat of an off-chip row read has SLVERR or DECERR
+     - every bag that consumes the read's data is poisoned, including bags
+       whose row joined the read in flight
+   * - 1
+     - ``ecc_uncorr``
+     - a line of an on-chip row has an uncorrectable word
+     - the row's bag is poisoned
+   * - 2
+     - ``row_addr``
+     - an index is outside the table's ranges, an off-chip row crosses a
+       4 KB page, or an on-chip row runs past the tier
+     - the row is not read; its bag is poisoned
+   * - 3
+     - ``bag_bad``
+     - ``offsets[s+1] < offsets[s]`` or ``n`` above 1,024
+     - bag poisoned, its indices and weights not read
+   * - 4
+     - ``csr_resp``
+     - a beat carrying ``offsets[s]``, ``offsets[s+1]``, or an index or
+       weight of the bag has a response other than OKAY
+     - bag poisoned
+   * - 5
+     - ``tlist_resp``
+     - a table-list beat has a response other than OKAY
+     - job aborted, one log entry (sample 0, table 0)
+   * - 6
+     - ``table_bad``
+     - ``T`` outside 1 to 256, pooling mode 3, or a table with ``D`` = 0 in
+       the job's copy
+     - job aborted, one log entry (sample 0, table number of the first bad
+       descriptor, 0 when ``T`` is invalid)
+   * - 7
+     - ``out_resp``
+     - a memory-mode write response is SLVERR or DECERR
+     - job completes with the error, one log entry per job (sample 0, table
+       0)
+
+Corrected ECC errors, refused register writes and load-port errors are not
+logged. Load-port errors are reported in the load port's responses.
+
+Because merges are invisible in results, a testbench that injects row errors
+by address (every read of a chosen line answers with an error) obtains the
+same poisoned bags whether or not rows merged. An injection that depends on
+the transaction can poison a bag whose row merged into the failing read.
+
+Concurrent requests
+===================
+
+.. list-table:: Requests meeting on one address or resource
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Case
+     - Outcome
+   * - ring-entry write and engine ownership
+     - a write to an entry that belongs to the engine is refused with
+       SLVERR; ownership starts with the response of the ``RING_PROD`` write
+       and ends when ``RING_CONS`` passes the entry
+   * - ``RING_PROD`` update and job intake
+     - new entries may be taken from the cycle after the write takes effect;
+       a write that would move the index back or overflow is refused
+   * - map commit and a queued or draining job
+     - refused with SLVERR when any owned ring entry names the copy; a commit
+       followed by a ``RING_PROD`` write is seen by the new jobs because
+       writes take effect in order
+   * - map read-back and a register read of the staging registers
+     - order free; the staging registers hold the entry once the read-back
+       command has completed
+   * - ``CTRL.stop`` and a job being taken
+     - a job taken before the write response completes normally; no job is
+       taken after it
+   * - two jobs back to back
+     - job ``j + 1`` may be read and processed while ``j`` drains; vectors and
+       completions keep job order
+   * - load write, scrub and row read of the same line
+     - a load write cancels every scrub of its line, queued or in flight;
+       row reads and load reads in flight during a load write to the same
+       line see old or new data per line, order free; software must not
+       overwrite rows that a queued or running job reads
+   * - load write and load read of the same line
+     - order free unless the read is issued after the write response
+   * - a row duplicated within a bag or across bags in flight
+     - result identical to separate reads; merges are invisible
+   * - error log full
+     - entry dropped, ``ERRLOG_OVERFLOW`` and ``ERRORS`` count it,
+       ``IRQ_STATUS.error`` is set
+   * - several log entries in one cycle
+     - all are counted; order between sources is free
+   * - interrupt set and W1C clear in one cycle
+     - the bit stays set
