@@ -432,9 +432,12 @@ package msm_pkg;
     return ROW_LINES_W'((bytes + 12'd63) >> 6);
   endfunction
 
-  // table port of an off-chip row, hashed from the line address above the 4 KB page
+  // table port of an off-chip row, hashed from the line address above the 4 KB page;
+  // the line within the page takes no part, so lint is told the low bits are unread
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic port_hash(input logic [LINE_ADDR_W-1:0] line);
     return ^line[LINE_ADDR_W-1:6];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

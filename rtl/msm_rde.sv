@@ -1,0 +1,185 @@
+module msm_rde
+  import msm_pkg::*;
+#(
+    parameter int LANDING_BYTES = LANDING_BYTES_FULL
+) (
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_rd_valid,
+    output logic                     o_rd_ready,
+    input  rd_req_t                  i_rd,
+    output logic    [  TBL_ID_W-1:0] m_axi0_arid,
+    output logic    [    ADDR_W-1:0] m_axi0_araddr,
+    output logic    [           7:0] m_axi0_arlen,
+    output logic    [           2:0] m_axi0_arsize,
+    output logic    [           1:0] m_axi0_arburst,
+    output logic                     m_axi0_arvalid,
+    input  logic                     m_axi0_arready,
+    input  logic    [  TBL_ID_W-1:0] m_axi0_rid,
+    input  logic    [AXI_DATA_W-1:0] m_axi0_rdata,
+    input  logic    [           1:0] m_axi0_rresp,
+    input  logic                     m_axi0_rlast,
+    input  logic                     m_axi0_rvalid,
+    output logic                     m_axi0_rready,
+    output logic    [  TBL_ID_W-1:0] m_axi1_arid,
+    output logic    [    ADDR_W-1:0] m_axi1_araddr,
+    output logic    [           7:0] m_axi1_arlen,
+    output logic    [           2:0] m_axi1_arsize,
+    output logic    [           1:0] m_axi1_arburst,
+    output logic                     m_axi1_arvalid,
+    input  logic                     m_axi1_arready,
+    input  logic    [  TBL_ID_W-1:0] m_axi1_rid,
+    input  logic    [AXI_DATA_W-1:0] m_axi1_rdata,
+    input  logic    [           1:0] m_axi1_rresp,
+    input  logic                     m_axi1_rlast,
+    input  logic                     m_axi1_rvalid,
+    output logic                     m_axi1_rready,
+    output logic    [ TBL_PORTS-1:0] o_beat_valid,
+    input  logic    [ TBL_PORTS-1:0] i_beat_ready,
+    output lbeat_t                   o_beat        [TBL_PORTS],
+    output logic    [ TBL_PORTS-1:0] o_id_ret,
+    output logic    [           9:0] o_latency,
+    output logic                     o_idle
+);
+
+  localparam int LAT_W = 10;
+  localparam logic [LAT_W-1:0] LAT_MAX = '1;
+  localparam int LAT_SMOOTH = 3;
+
+  logic [       TBL_PORTS-1:0] req_valid;
+  logic [       TBL_PORTS-1:0] req_ready;
+  logic [       TBL_PORTS-1:0] port_idle;
+
+  // latency probe
+  logic                        probe_busy_r;
+  logic                        probe_port_r;
+  logic [        TBL_ID_W-1:0] probe_id_r;
+  logic [           LAT_W-1:0] probe_count_r;
+  logic                        latency_known_r;
+  logic [           LAT_W-1:0] latency_r;
+  logic                        ar0_fire;
+  logic                        ar1_fire;
+  logic                        r0_first;
+  logic                        r1_first;
+  logic                        probe_done;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the low bits fall away in the divide by eight
+  logic [LAT_W+LAT_SMOOTH-1:0] latency_blend;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // request to the port named in the request
+  assign req_valid[0] = i_rd_valid && !i_rd.port;
+  assign req_valid[1] = i_rd_valid && i_rd.port;
+  assign o_rd_ready   = req_ready[i_rd.port];
+
+  msm_rde_port #(
+      .LANDING_BYTES(LANDING_BYTES)
+  ) u_port0 (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req_valid  (req_valid[0]),
+      .o_req_ready  (req_ready[0]),
+      .i_req        (i_rd),
+      .m_axi_arid   (m_axi0_arid),
+      .m_axi_araddr (m_axi0_araddr),
+      .m_axi_arlen  (m_axi0_arlen),
+      .m_axi_arsize (m_axi0_arsize),
+      .m_axi_arburst(m_axi0_arburst),
+      .m_axi_arvalid(m_axi0_arvalid),
+      .m_axi_arready(m_axi0_arready),
+      .m_axi_rid    (m_axi0_rid),
+      .m_axi_rdata  (m_axi0_rdata),
+      .m_axi_rresp  (m_axi0_rresp),
+      .m_axi_rlast  (m_axi0_rlast),
+      .m_axi_rvalid (m_axi0_rvalid),
+      .m_axi_rready (m_axi0_rready),
+      .o_beat_valid (o_beat_valid[0]),
+      .i_beat_ready (i_beat_ready[0]),
+      .o_beat       (o_beat[0]),
+      .o_id_ret     (o_id_ret[0]),
+      .o_idle       (port_idle[0])
+  );
+
+  msm_rde_port #(
+      .LANDING_BYTES(LANDING_BYTES)
+  ) u_port1 (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req_valid  (req_valid[1]),
+      .o_req_ready  (req_ready[1]),
+      .i_req        (i_rd),
+      .m_axi_arid   (m_axi1_arid),
+      .m_axi_araddr (m_axi1_araddr),
+      .m_axi_arlen  (m_axi1_arlen),
+      .m_axi_arsize (m_axi1_arsize),
+      .m_axi_arburst(m_axi1_arburst),
+      .m_axi_arvalid(m_axi1_arvalid),
+      .m_axi_arready(m_axi1_arready),
+      .m_axi_rid    (m_axi1_rid),
+      .m_axi_rdata  (m_axi1_rdata),
+      .m_axi_rresp  (m_axi1_rresp),
+      .m_axi_rlast  (m_axi1_rlast),
+      .m_axi_rvalid (m_axi1_rvalid),
+      .m_axi_rready (m_axi1_rready),
+      .o_beat_valid (o_beat_valid[1]),
+      .i_beat_ready (i_beat_ready[1]),
+      .o_beat       (o_beat[1]),
+      .o_id_ret     (o_id_ret[1]),
+      .o_idle       (port_idle[1])
+  );
+
+  // latency probe: one burst at a time, from its AR handshake to its first R beat
+  assign ar0_fire   = m_axi0_arvalid && m_axi0_arready;
+  assign ar1_fire   = m_axi1_arvalid && m_axi1_arready;
+  assign r0_first   = m_axi0_rvalid && m_axi0_rready && m_axi0_rid == probe_id_r && !probe_port_r;
+  assign r1_first   = m_axi1_rvalid && m_axi1_rready && m_axi1_rid == probe_id_r && probe_port_r;
+  assign probe_done = probe_busy_r && (r0_first || r1_first);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      probe_busy_r  <= 1'b0;
+      probe_port_r  <= 1'b0;
+      probe_id_r    <= '0;
+      probe_count_r <= '0;
+    end else if (!probe_busy_r) begin
+      if (ar0_fire || ar1_fire) begin
+        probe_busy_r  <= 1'b1;
+        probe_port_r  <= !ar0_fire;
+        probe_id_r    <= ar0_fire ? m_axi0_arid : m_axi1_arid;
+        probe_count_r <= LAT_W'(1);
+      end
+    end else if (probe_done) begin
+      probe_busy_r <= 1'b0;
+    end else if (probe_count_r != LAT_MAX) begin
+      probe_count_r <= probe_count_r + 1'b1;
+    end
+  end
+
+  // smoothed estimate, new = old + (sample - old) / 8
+  assign latency_blend = {latency_r, LAT_SMOOTH'(0)} - (LAT_W + LAT_SMOOTH)'(latency_r)
+                       + (LAT_W + LAT_SMOOTH)'(probe_count_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      latency_known_r <= 1'b0;
+      latency_r       <= '0;
+    end else if (probe_done) begin
+      latency_known_r <= 1'b1;
+      latency_r <= latency_known_r ? latency_blend[LAT_W+LAT_SMOOTH-1:LAT_SMOOTH] : probe_count_r;
+    end
+  end
+
+  assign o_latency = latency_r;
+  assign o_idle    = &port_idle;
+
+`ifndef SYNTHESIS
+  a_rd_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rd_valid && !o_rd_ready |=> i_rd_valid && $stable(
+      i_rd
+  ));
+  a_one_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(req_valid[0] && req_valid[1]));
+`endif
+
+endmodule
