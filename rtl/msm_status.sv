@@ -1,0 +1,304 @@
+module msm_status
+  import msm_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  sreg_req_t                   i_sreg_req,
+    output sreg_rsp_t                   o_sreg_rsp,
+    input  stat_ev_t                    i_ev,
+    // only the low 32 bits of the line address are visible in ECC_ADDR
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic      [LINE_ADDR_W-1:0] i_ecc_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                        i_fe_log_valid,
+    input  errlog_t                     i_fe_log,
+    input  logic                        i_mg_log_valid,
+    input  errlog_t                     i_mg_log,
+    input  logic                        i_out_log_valid,
+    input  errlog_t                     i_out_log,
+    input  logic                        i_job_irq,
+    output logic                        o_irq
+);
+
+  localparam int LOG_DEPTH = 32;
+  localparam int LOG_PTR_W = $clog2(LOG_DEPTH);
+  localparam int LOG_CNT_W = LOG_PTR_W + 1;
+  localparam int LOG_SOURCES = 3;
+  localparam int IRQ_W = 2;
+  localparam int CNT_W = 32;
+
+  // counter indices, in SREG order from SREG_CYCLES
+  typedef enum logic [3:0] {
+    CNT_CYCLES     = 4'd0,
+    CNT_ON_BUSY    = 4'd1,
+    CNT_ON_STALL   = 4'd2,
+    CNT_OFF_BUSY   = 4'd3,
+    CNT_OFF_STALL  = 4'd4,
+    CNT_OFF_WAIT   = 4'd5,
+    CNT_ON_ROWS    = 4'd6,
+    CNT_OFF_ROWS   = 4'd7,
+    CNT_BAGS       = 4'd8,
+    CNT_MERGES     = 4'd9,
+    CNT_ECC_CORR   = 4'd10,
+    CNT_ECC_UNCORR = 4'd11,
+    CNT_TBL0_BEATS = 4'd12,
+    CNT_TBL1_BEATS = 4'd13,
+    CNT_OUT_STALL  = 4'd14,
+    CNT_ERRORS     = 4'd15
+  } counter_e;
+
+  localparam int NUM_COUNTERS = 16;
+
+  // registered inputs
+  stat_ev_t                     ev_r;
+  logic                         ecc_corr_r;
+  logic      [            31:0] ecc_addr_in_r;
+  logic      [ LOG_SOURCES-1:0] log_valid_r;
+  errlog_t                      log_in_r      [ LOG_SOURCES];
+
+  // counters
+  logic      [       CNT_W-1:0] counter_r     [NUM_COUNTERS];
+  logic      [NUM_COUNTERS-1:0] counter_inc;
+  logic      [             1:0] offered;
+
+  // error log
+  errlog_t                      log_mem_r     [   LOG_DEPTH];
+  logic      [   LOG_PTR_W-1:0] log_wr_ptr_r;
+  logic      [   LOG_PTR_W-1:0] log_rd_ptr_r;
+  logic      [   LOG_CNT_W-1:0] log_count_r;
+  logic      [            31:0] overflow_r;
+  logic      [            31:0] ecc_addr_r;
+  logic      [   LOG_CNT_W-1:0] log_space;
+  logic      [             1:0] log_offset    [ LOG_SOURCES];
+  logic      [ LOG_SOURCES-1:0] log_accept;
+  logic      [             1:0] accepted;
+  logic      [             1:0] dropped;
+  logic                         log_pop;
+  errlog_t                      log_head;
+
+  // interrupts and register access
+  logic      [       IRQ_W-1:0] irq_status_r;
+  logic      [       IRQ_W-1:0] irq_enable_r;
+  logic      [       IRQ_W-1:0] irq_set;
+  logic      [       IRQ_W-1:0] irq_clear;
+  logic                         irq_r;
+  logic                         reg_write;
+  logic                         reg_read;
+  logic                         counter_hit;
+  logic      [             3:0] counter_sel;
+  logic      [            31:0] rdata_nxt;
+  logic                         rerr_nxt;
+  sreg_rsp_t                    rsp_r;
+
+  // input stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_r        <= '0;
+      ecc_corr_r  <= 1'b0;
+      log_valid_r <= '0;
+    end else begin
+      ev_r        <= i_ev;
+      ecc_corr_r  <= i_ev.ecc_corr;
+      log_valid_r <= {i_out_log_valid, i_mg_log_valid, i_fe_log_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ecc_addr_in_r <= i_ecc_addr[31:0];
+    log_in_r[0]   <= i_fe_log;
+    log_in_r[1]   <= i_mg_log;
+    log_in_r[2]   <= i_out_log;
+  end
+
+  // event counters
+  assign offered = 2'(log_valid_r[0]) + 2'(log_valid_r[1]) + 2'(log_valid_r[2]);
+
+  always_comb begin
+    counter_inc                 = '0;
+    counter_inc[CNT_CYCLES]     = 1'b1;
+    counter_inc[CNT_ON_BUSY]    = ev_r.on_busy;
+    counter_inc[CNT_ON_STALL]   = ev_r.on_stall;
+    counter_inc[CNT_OFF_BUSY]   = ev_r.off_busy;
+    counter_inc[CNT_OFF_STALL]  = ev_r.off_stall;
+    counter_inc[CNT_OFF_WAIT]   = ev_r.off_wait;
+    counter_inc[CNT_ON_ROWS]    = ev_r.on_row;
+    counter_inc[CNT_OFF_ROWS]   = ev_r.off_row;
+    counter_inc[CNT_BAGS]       = ev_r.bag_done;
+    counter_inc[CNT_MERGES]     = ev_r.merge_hit;
+    counter_inc[CNT_ECC_CORR]   = ev_r.ecc_corr;
+    counter_inc[CNT_ECC_UNCORR] = ev_r.ecc_uncorr;
+    counter_inc[CNT_TBL0_BEATS] = ev_r.tbl0_beat;
+    counter_inc[CNT_TBL1_BEATS] = ev_r.tbl1_beat;
+    counter_inc[CNT_OUT_STALL]  = ev_r.out_stall;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < NUM_COUNTERS; i++) begin
+        counter_r[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < NUM_COUNTERS; i++) begin
+        if (i == int'(CNT_ERRORS)) begin
+          counter_r[i] <= counter_r[i] + CNT_W'(offered);
+        end else begin
+          counter_r[i] <= counter_r[i] + CNT_W'(counter_inc[i]);
+        end
+      end
+    end
+  end
+
+  // error log append
+  // Entries offered in one cycle are appended together in the order front end,
+  // merger, output, so a burst from all three sources loses nothing while the
+  // log has room.
+  assign log_space     = LOG_CNT_W'(LOG_DEPTH) - log_count_r;
+  assign log_offset[0] = 2'd0;
+  assign log_offset[1] = 2'(log_valid_r[0]);
+  assign log_offset[2] = 2'(log_valid_r[0]) + 2'(log_valid_r[1]);
+
+  always_comb begin
+    for (int s = 0; s < LOG_SOURCES; s++) begin
+      log_accept[s] = log_valid_r[s] && LOG_CNT_W'(log_offset[s]) < log_space;
+    end
+  end
+
+  assign accepted = 2'(log_accept[0]) + 2'(log_accept[1]) + 2'(log_accept[2]);
+  assign dropped  = offered - accepted;
+  assign log_pop  = reg_write && i_sreg_req.addr == SREG_ERRLOG_POP && log_count_r != '0;
+  assign log_head = log_mem_r[log_rd_ptr_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      log_wr_ptr_r <= '0;
+      log_rd_ptr_r <= '0;
+      log_count_r  <= '0;
+      overflow_r   <= '0;
+    end else begin
+      log_wr_ptr_r <= log_wr_ptr_r + LOG_PTR_W'(accepted);
+      log_rd_ptr_r <= log_rd_ptr_r + LOG_PTR_W'(log_pop);
+      log_count_r  <= log_count_r + LOG_CNT_W'(accepted) - LOG_CNT_W'(log_pop);
+      overflow_r   <= overflow_r + 32'(dropped);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < LOG_SOURCES; s++) begin
+      if (log_accept[s]) begin
+        log_mem_r[log_wr_ptr_r+LOG_PTR_W'(log_offset[s])] <= log_in_r[s];
+      end
+    end
+  end
+
+  // latest corrected ecc address
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ecc_addr_r <= '0;
+    end else if (ecc_corr_r) begin
+      ecc_addr_r <= ecc_addr_in_r;
+    end
+  end
+
+  // interrupts
+  assign reg_write = i_sreg_req.valid && i_sreg_req.write;
+  assign reg_read  = i_sreg_req.valid && !i_sreg_req.write;
+
+  always_comb begin
+    irq_set               = '0;
+    irq_set[IRQ_JOB_DONE] = i_job_irq;
+    irq_set[IRQ_ERROR]    = |log_valid_r;
+    irq_clear             = '0;
+    if (reg_write && i_sreg_req.addr == SREG_IRQ_STATUS) begin
+      irq_clear = i_sreg_req.wdata[IRQ_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_status_r <= '0;
+      irq_enable_r <= '0;
+      irq_r        <= 1'b0;
+    end else begin
+      irq_status_r <= (irq_status_r & ~irq_clear) | irq_set;
+      if (reg_write && i_sreg_req.addr == SREG_IRQ_ENABLE) begin
+        irq_enable_r <= i_sreg_req.wdata[IRQ_W-1:0];
+      end
+      irq_r <= |(irq_status_r & irq_enable_r);
+    end
+  end
+
+  assign o_irq = irq_r;
+
+  // register read and write response
+  assign counter_hit = i_sreg_req.addr[9:6] == SREG_CYCLES[9:6] && i_sreg_req.addr[1:0] == 2'b00;
+  assign counter_sel = i_sreg_req.addr[5:2];
+
+  always_comb begin
+    rdata_nxt = '0;
+    rerr_nxt  = 1'b0;
+    if (counter_hit) begin
+      rdata_nxt = counter_r[counter_sel];
+      rerr_nxt  = reg_write;
+    end else begin
+      unique case (i_sreg_req.addr)
+        SREG_IRQ_STATUS: rdata_nxt = 32'(irq_status_r);
+        SREG_IRQ_ENABLE: rdata_nxt = 32'(irq_enable_r);
+        SREG_ERRLOG_COUNT: begin
+          rdata_nxt = 32'(log_count_r);
+          rerr_nxt  = reg_write;
+        end
+        SREG_ERRLOG_OVERFLOW: begin
+          rdata_nxt = overflow_r;
+          rerr_nxt  = reg_write;
+        end
+        SREG_ERRLOG_HEAD0: begin
+          if (log_count_r != '0) begin
+            rdata_nxt = {log_head.sample, log_head.table_id};
+          end
+          rerr_nxt = reg_write;
+        end
+        SREG_ERRLOG_HEAD1: begin
+          if (log_count_r != '0) begin
+            rdata_nxt = {log_head.tag, 8'h00, log_head.cause};
+          end
+          rerr_nxt = reg_write;
+        end
+        SREG_ERRLOG_POP: rerr_nxt = reg_read;
+        SREG_ECC_ADDR: begin
+          rdata_nxt = ecc_addr_r;
+          rerr_nxt  = reg_write;
+        end
+        default:         rerr_nxt = 1'b1;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_r <= '0;
+    end else if (i_sreg_req.valid) begin
+      rsp_r.rdata <= reg_read && !rerr_nxt ? rdata_nxt : '0;
+      rsp_r.err   <= rerr_nxt;
+    end
+  end
+
+  assign o_sreg_rsp = rsp_r;
+
+`ifndef SYNTHESIS
+  a_log_count_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) log_count_r <= LOG_CNT_W'(LOG_DEPTH));
+  a_log_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    log_wr_ptr_r == log_rd_ptr_r + LOG_PTR_W'(log_count_r));
+  a_log_accounted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accepted + dropped == offered);
+  a_accept_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    log_accept[2] |-> (!log_valid_r[1] || log_accept[1]) && (!log_valid_r[0] || log_accept[0]));
+  a_irq_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == $past(
+      |(irq_status_r & irq_enable_r)
+  ));
+`endif
+
+endmodule
