@@ -1,0 +1,539 @@
+module msm_frontend
+  import msm_pkg::*;
+#(
+    parameter int TIER_LINES = 32768
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    // the regs gate job intake with CTRL.enable and CTRL.stop, so no field is read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // jobs from the ring
+    input  logic      i_job_valid,
+    output logic      o_job_ready,
+    input  job_desc_t i_job,
+
+    // host read channels
+    output logic [ HOST_ID_W-1:0] m_axi_arid,
+    output logic [    ADDR_W-1:0] m_axi_araddr,
+    output logic [           7:0] m_axi_arlen,
+    output logic [           2:0] m_axi_arsize,
+    output logic [           1:0] m_axi_arburst,
+    output logic                  m_axi_arvalid,
+    input  logic                  m_axi_arready,
+    input  logic [ HOST_ID_W-1:0] m_axi_rid,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [           1:0] m_axi_rresp,
+    input  logic                  m_axi_rlast,
+    input  logic                  m_axi_rvalid,
+    output logic                  m_axi_rready,
+
+    // placement lookup
+    output logic                    o_pl_req_valid,
+    input  logic                    i_pl_req_ready,
+    output logic                    o_pl_req_copy,
+    output logic      [TABLE_W-1:0] o_pl_req_table,
+    input  logic                    i_pl_rsp_valid,
+    input  map_meta_t               i_pl_rsp_meta,
+    input  map_word_t               i_pl_rsp_word,
+
+    // rows
+    output logic o_off_valid,
+    input  logic i_off_ready,
+    output row_t o_off_row,
+    output logic o_on_valid,
+    input  logic i_on_ready,
+    output row_t o_on_row,
+
+    // bag close records and job records
+    output logic     o_close_valid,
+    input  logic     i_close_ready,
+    output close_t   o_close,
+    output logic     o_jout_valid,
+    input  logic     i_jout_ready,
+    output job_out_t o_jout,
+    input  logic     i_slot_free,
+
+    // error log
+    output logic    o_log_valid,
+    output errlog_t o_log,
+
+    output logic o_idle
+);
+
+  localparam int NUM_STREAMS = 4;
+  localparam int BEATS_W = 7;
+  localparam int ROUND_W = BATCH_W - 3;
+  localparam int WORD_ADDR_W = ADDR_W - 2;
+  localparam int PL_LAT = 2;
+  localparam int STREAM_TLIST = int'(HOST_ID_TLIST);
+  localparam int STREAM_OFFSETS = int'(HOST_ID_OFFSETS);
+  localparam int STREAM_INDICES = int'(HOST_ID_INDICES);
+  localparam int STREAM_WEIGHTS = int'(HOST_ID_WEIGHTS);
+
+  // host streams
+  logic                     req_valid       [NUM_STREAMS];
+  logic                     req_ready       [NUM_STREAMS];
+  logic   [     ADDR_W-1:0] req_addr        [NUM_STREAMS];
+  logic   [    BEATS_W-1:0] req_beats       [NUM_STREAMS];
+  logic                     beat_valid      [NUM_STREAMS];
+  logic                     beat_ready      [NUM_STREAMS];
+  logic   [     LINE_W-1:0] beat_data       [NUM_STREAMS];
+  logic                     beat_err        [NUM_STREAMS];
+  logic                     fetch_idle;
+
+  // job intake
+  logic                     chk_valid;
+  logic                     chk_ready;
+  logic                     chk_copy;
+  logic   [    TABLE_W-1:0] chk_table;
+  logic                     chk_rsp_valid;
+  logic                     desc_we;
+  logic   [      TABLE_W:0] desc_addr;
+  logic   [    TABLE_W-1:0] desc_table;
+  pool_e                    desc_pool;
+  logic   [WORD_ADDR_W-1:0] desc_offsets;
+  logic   [WORD_ADDR_W-1:0] desc_indices;
+  logic   [WORD_ADDR_W-1:0] desc_weights;
+  logic                     walk_valid;
+  logic                     walk_ready;
+  logic   [  JOB_TAG_W-1:0] walk_tag;
+  logic                     walk_copy;
+  ofmt_e                    walk_ofmt;
+  logic   [    BATCH_W-1:0] walk_batch;
+  logic   [    NUM_T_W-1:0] walk_tables;
+  logic                     walk_half;
+  logic                     walk_done;
+  logic                     job_idle;
+
+  // offsets
+  logic                     offs_idle;
+  logic                     offs_start;
+  logic                     offs_done;
+  logic   [    BATCH_W-1:0] offs_sample;
+  logic   [    ROUND_W-1:0] landed_round;
+  logic   [    NUM_T_W-1:0] landed_pos;
+  logic                     offs_wr_busy;
+  logic                     offs_rd_en;
+  logic   [    TABLE_W-1:0] offs_rd_pos;
+  logic   [     LINE_W-1:0] offs_rd_data    [          2];
+  logic                     offs_rd_err     [          2];
+
+  // bags and elements
+  logic                     bag_valid;
+  logic                     bag_ready;
+  close_t                   bag;
+  logic                     bag_copy;
+  logic                     bag_idle;
+  logic                     idx_valid;
+  logic                     idx_ready;
+  logic   [LINE_ADDR_W-1:0] idx_line;
+  logic   [    BEATS_W-1:0] idx_beats;
+  logic   [    BEATS_W-1:0] idx_first;
+  logic   [  BAG_LEN_W-1:0] idx_len;
+  logic   [            3:0] idx_word;
+  logic                     wgt_valid;
+  logic                     wgt_ready;
+  logic   [LINE_ADDR_W-1:0] wgt_line;
+  logic   [    BEATS_W-1:0] wgt_beats;
+  logic   [    BEATS_W-1:0] wgt_first;
+  logic   [  BAG_LEN_W-1:0] wgt_len;
+  logic   [            3:0] wgt_word;
+  logic                     ipair_valid;
+  logic                     ipair_ready;
+  logic   [           31:0] ipair_data      [          2];
+  logic   [            1:0] ipair_err;
+  logic                     ipair_two;
+  logic                     ipair_last;
+  logic                     idx_idle;
+  logic                     wpair_valid;
+  logic                     wpair_ready;
+  logic   [           31:0] wpair_data      [          2];
+  logic   [            1:0] wpair_err;
+  logic                     wpair_two;
+  logic                     wpair_last;
+  logic                     wgt_idle;
+
+  // classification and dispatch
+  logic                     cls_pl_valid;
+  logic                     cls_pl_ready;
+  logic                     cls_pl_copy;
+  logic   [    TABLE_W-1:0] cls_pl_table;
+  logic                     cls_rsp_valid;
+  logic                     info_valid;
+  logic                     info_ready;
+  close_t                   info;
+  logic                     loc_valid;
+  logic                     loc_ready;
+  logic                     loc_first;
+  logic                     loc_last;
+  logic   [            1:0] loc_use;
+  tier_e                    loc_tier        [          2];
+  row_t                     loc_row         [          2];
+  err_t                     loc_err;
+  logic                     cls_idle;
+  logic                     disp_idle;
+
+  // placement arbitration
+  logic                     pl_sel_chk;
+  logic                     pl_lock_r;
+  logic                     pl_lock_chk_r;
+  logic                     pl_owner_valid_r[     PL_LAT];
+  logic                     pl_owner_chk_r  [     PL_LAT];
+
+  msm_fe_fetch #(
+      .NUM_STREAMS(NUM_STREAMS),
+      .BEATS_W    (BEATS_W)
+  ) u_fetch (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req_valid  (req_valid),
+      .o_req_ready  (req_ready),
+      .i_req_addr   (req_addr),
+      .i_req_beats  (req_beats),
+      .o_beat_valid (beat_valid),
+      .i_beat_ready (beat_ready),
+      .o_beat_data  (beat_data),
+      .o_beat_err   (beat_err),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
+      .o_idle       (fetch_idle)
+  );
+
+  msm_fe_job #(
+      .BEATS_W    (BEATS_W),
+      .WORD_ADDR_W(WORD_ADDR_W)
+  ) u_job (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_job_valid    (i_job_valid),
+      .o_job_ready    (o_job_ready),
+      .i_job          (i_job),
+      .o_req_valid    (req_valid[STREAM_TLIST]),
+      .i_req_ready    (req_ready[STREAM_TLIST]),
+      .o_req_addr     (req_addr[STREAM_TLIST]),
+      .o_req_beats    (req_beats[STREAM_TLIST]),
+      .i_beat_valid   (beat_valid[STREAM_TLIST]),
+      .o_beat_ready   (beat_ready[STREAM_TLIST]),
+      .i_beat_data    (beat_data[STREAM_TLIST]),
+      .i_beat_err     (beat_err[STREAM_TLIST]),
+      .o_chk_valid    (chk_valid),
+      .i_chk_ready    (chk_ready),
+      .o_chk_copy     (chk_copy),
+      .o_chk_table    (chk_table),
+      .i_chk_rsp_valid(chk_rsp_valid),
+      .i_chk_rsp_meta (i_pl_rsp_meta),
+      .o_desc_we      (desc_we),
+      .o_desc_addr    (desc_addr),
+      .o_desc_table   (desc_table),
+      .o_desc_pool    (desc_pool),
+      .o_desc_offsets (desc_offsets),
+      .o_desc_indices (desc_indices),
+      .o_desc_weights (desc_weights),
+      .o_walk_valid   (walk_valid),
+      .i_walk_ready   (walk_ready),
+      .o_walk_tag     (walk_tag),
+      .o_walk_copy    (walk_copy),
+      .o_walk_ofmt    (walk_ofmt),
+      .o_walk_batch   (walk_batch),
+      .o_walk_tables  (walk_tables),
+      .o_walk_half    (walk_half),
+      .i_walk_done    (walk_done),
+      .o_jout_valid   (o_jout_valid),
+      .i_jout_ready   (i_jout_ready),
+      .o_jout         (o_jout),
+      .o_log_valid    (o_log_valid),
+      .o_log          (o_log),
+      .o_idle         (job_idle)
+  );
+
+  msm_fe_offs #(
+      .BEATS_W    (BEATS_W),
+      .ROUND_W    (ROUND_W),
+      .WORD_ADDR_W(WORD_ADDR_W)
+  ) u_offs (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_desc_we     (desc_we),
+      .i_desc_addr   (desc_addr),
+      .i_desc_offsets(desc_offsets),
+      .o_job_idle    (offs_idle),
+      .i_job_start   (offs_start),
+      .i_job_batch   (walk_batch),
+      .i_job_tables  (walk_tables),
+      .i_job_half    (walk_half),
+      .i_job_done    (offs_done),
+      .i_sample      (offs_sample),
+      .o_req_valid   (req_valid[STREAM_OFFSETS]),
+      .i_req_ready   (req_ready[STREAM_OFFSETS]),
+      .o_req_addr    (req_addr[STREAM_OFFSETS]),
+      .o_req_beats   (req_beats[STREAM_OFFSETS]),
+      .i_beat_valid  (beat_valid[STREAM_OFFSETS]),
+      .o_beat_ready  (beat_ready[STREAM_OFFSETS]),
+      .i_beat_data   (beat_data[STREAM_OFFSETS]),
+      .i_beat_err    (beat_err[STREAM_OFFSETS]),
+      .o_landed_round(landed_round),
+      .o_landed_pos  (landed_pos),
+      .o_wr_busy     (offs_wr_busy),
+      .i_rd_en       (offs_rd_en),
+      .i_rd_pos      (offs_rd_pos),
+      .o_rd_data     (offs_rd_data),
+      .o_rd_err      (offs_rd_err)
+  );
+
+  msm_fe_bag #(
+      .BEATS_W    (BEATS_W),
+      .ROUND_W    (ROUND_W),
+      .WORD_ADDR_W(WORD_ADDR_W)
+  ) u_bag (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_walk_valid       (walk_valid),
+      .o_walk_ready       (walk_ready),
+      .i_walk_tag         (walk_tag),
+      .i_walk_copy        (walk_copy),
+      .i_walk_ofmt        (walk_ofmt),
+      .i_walk_batch       (walk_batch),
+      .i_walk_tables      (walk_tables),
+      .i_walk_half        (walk_half),
+      .o_walk_done        (walk_done),
+      .i_desc_we          (desc_we),
+      .i_desc_addr        (desc_addr),
+      .i_desc_table       (desc_table),
+      .i_desc_pool        (desc_pool),
+      .i_desc_offsets_word(desc_offsets[3:0]),
+      .i_desc_indices     (desc_indices),
+      .i_desc_weights     (desc_weights),
+      .i_offs_idle        (offs_idle),
+      .o_offs_start       (offs_start),
+      .o_offs_done        (offs_done),
+      .o_offs_sample      (offs_sample),
+      .i_landed_round     (landed_round),
+      .i_landed_pos       (landed_pos),
+      .i_offs_wr_busy     (offs_wr_busy),
+      .o_offs_rd_en       (offs_rd_en),
+      .o_offs_rd_pos      (offs_rd_pos),
+      .i_offs_rd_data     (offs_rd_data),
+      .i_offs_rd_err      (offs_rd_err),
+      .i_slot_free        (i_slot_free),
+      .o_bag_valid        (bag_valid),
+      .i_bag_ready        (bag_ready),
+      .o_bag              (bag),
+      .o_bag_copy         (bag_copy),
+      .o_idx_valid        (idx_valid),
+      .i_idx_ready        (idx_ready),
+      .o_idx_line         (idx_line),
+      .o_idx_beats        (idx_beats),
+      .o_idx_first        (idx_first),
+      .o_idx_len          (idx_len),
+      .o_idx_word         (idx_word),
+      .o_wgt_valid        (wgt_valid),
+      .i_wgt_ready        (wgt_ready),
+      .o_wgt_line         (wgt_line),
+      .o_wgt_beats        (wgt_beats),
+      .o_wgt_first        (wgt_first),
+      .o_wgt_len          (wgt_len),
+      .o_wgt_word         (wgt_word),
+      .o_idle             (bag_idle)
+  );
+
+  msm_fe_elem #(
+      .BEATS_W(BEATS_W)
+  ) u_indices (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_bag_valid (idx_valid),
+      .o_bag_ready (idx_ready),
+      .i_bag_line  (idx_line),
+      .i_bag_beats (idx_beats),
+      .i_bag_first (idx_first),
+      .i_bag_len   (idx_len),
+      .i_bag_word  (idx_word),
+      .o_req_valid (req_valid[STREAM_INDICES]),
+      .i_req_ready (req_ready[STREAM_INDICES]),
+      .o_req_addr  (req_addr[STREAM_INDICES]),
+      .o_req_beats (req_beats[STREAM_INDICES]),
+      .i_beat_valid(beat_valid[STREAM_INDICES]),
+      .o_beat_ready(beat_ready[STREAM_INDICES]),
+      .i_beat_data (beat_data[STREAM_INDICES]),
+      .i_beat_err  (beat_err[STREAM_INDICES]),
+      .o_pair_valid(ipair_valid),
+      .i_pair_ready(ipair_ready),
+      .o_pair_data (ipair_data),
+      .o_pair_err  (ipair_err),
+      .o_pair_two  (ipair_two),
+      .o_pair_last (ipair_last),
+      .o_idle      (idx_idle)
+  );
+
+  msm_fe_elem #(
+      .BEATS_W(BEATS_W)
+  ) u_weights (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_bag_valid (wgt_valid),
+      .o_bag_ready (wgt_ready),
+      .i_bag_line  (wgt_line),
+      .i_bag_beats (wgt_beats),
+      .i_bag_first (wgt_first),
+      .i_bag_len   (wgt_len),
+      .i_bag_word  (wgt_word),
+      .o_req_valid (req_valid[STREAM_WEIGHTS]),
+      .i_req_ready (req_ready[STREAM_WEIGHTS]),
+      .o_req_addr  (req_addr[STREAM_WEIGHTS]),
+      .o_req_beats (req_beats[STREAM_WEIGHTS]),
+      .i_beat_valid(beat_valid[STREAM_WEIGHTS]),
+      .o_beat_ready(beat_ready[STREAM_WEIGHTS]),
+      .i_beat_data (beat_data[STREAM_WEIGHTS]),
+      .i_beat_err  (beat_err[STREAM_WEIGHTS]),
+      .o_pair_valid(wpair_valid),
+      .i_pair_ready(wpair_ready),
+      .o_pair_data (wpair_data),
+      .o_pair_err  (wpair_err),
+      .o_pair_two  (wpair_two),
+      .o_pair_last (wpair_last),
+      .o_idle      (wgt_idle)
+  );
+
+  msm_fe_classify #(
+      .TIER_LINES(TIER_LINES)
+  ) u_classify (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_bag_valid   (bag_valid),
+      .o_bag_ready   (bag_ready),
+      .i_bag         (bag),
+      .i_bag_copy    (bag_copy),
+      .i_idx_valid   (ipair_valid),
+      .o_idx_ready   (ipair_ready),
+      .i_idx_data    (ipair_data),
+      .i_idx_err     (ipair_err),
+      .i_idx_two     (ipair_two),
+      .i_idx_last    (ipair_last),
+      .i_wgt_valid   (wpair_valid),
+      .o_wgt_ready   (wpair_ready),
+      .i_wgt_data    (wpair_data),
+      .i_wgt_err     (wpair_err),
+      .o_pl_req_valid(cls_pl_valid),
+      .i_pl_req_ready(cls_pl_ready),
+      .o_pl_req_copy (cls_pl_copy),
+      .o_pl_req_table(cls_pl_table),
+      .i_pl_rsp_valid(cls_rsp_valid),
+      .i_pl_rsp_meta (i_pl_rsp_meta),
+      .i_pl_rsp_word (i_pl_rsp_word),
+      .o_info_valid  (info_valid),
+      .i_info_ready  (info_ready),
+      .o_info        (info),
+      .o_loc_valid   (loc_valid),
+      .i_loc_ready   (loc_ready),
+      .o_loc_first   (loc_first),
+      .o_loc_last    (loc_last),
+      .o_loc_use     (loc_use),
+      .o_loc_tier    (loc_tier),
+      .o_loc_row     (loc_row),
+      .o_loc_err     (loc_err),
+      .o_idle        (cls_idle)
+  );
+
+  msm_fe_dispatch u_dispatch (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_info_valid (info_valid),
+      .o_info_ready (info_ready),
+      .i_info       (info),
+      .i_loc_valid  (loc_valid),
+      .o_loc_ready  (loc_ready),
+      .i_loc_first  (loc_first),
+      .i_loc_last   (loc_last),
+      .i_loc_use    (loc_use),
+      .i_loc_tier   (loc_tier),
+      .i_loc_row    (loc_row),
+      .i_loc_err    (loc_err),
+      .o_off_valid  (o_off_valid),
+      .i_off_ready  (i_off_ready),
+      .o_off_row    (o_off_row),
+      .o_on_valid   (o_on_valid),
+      .i_on_ready   (i_on_ready),
+      .o_on_row     (o_on_row),
+      .o_close_valid(o_close_valid),
+      .i_close_ready(i_close_ready),
+      .o_close      (o_close),
+      .o_idle       (disp_idle)
+  );
+
+  // placement lookups: table checks first; a request once offered stays offered
+  assign pl_sel_chk     = pl_lock_r ? pl_lock_chk_r : chk_valid;
+  assign o_pl_req_valid = pl_sel_chk ? chk_valid : cls_pl_valid;
+  assign o_pl_req_copy  = pl_sel_chk ? chk_copy : cls_pl_copy;
+  assign o_pl_req_table = pl_sel_chk ? chk_table : cls_pl_table;
+  assign chk_ready      = pl_sel_chk && i_pl_req_ready;
+  assign cls_pl_ready   = !pl_sel_chk && i_pl_req_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pl_lock_r <= 1'b0;
+      for (int k = 0; k < PL_LAT; k++) begin
+        pl_owner_valid_r[k] <= 1'b0;
+      end
+    end else begin
+      pl_lock_r           <= o_pl_req_valid && !i_pl_req_ready;
+      pl_owner_valid_r[0] <= o_pl_req_valid && i_pl_req_ready;
+      for (int k = 1; k < PL_LAT; k++) begin
+        pl_owner_valid_r[k] <= pl_owner_valid_r[k-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pl_lock_chk_r     <= pl_sel_chk;
+    pl_owner_chk_r[0] <= pl_sel_chk;
+    for (int k = 1; k < PL_LAT; k++) begin
+      pl_owner_chk_r[k] <= pl_owner_chk_r[k-1];
+    end
+  end
+
+  assign chk_rsp_valid = i_pl_rsp_valid && pl_owner_chk_r[PL_LAT-1];
+  assign cls_rsp_valid = i_pl_rsp_valid && !pl_owner_chk_r[PL_LAT-1];
+
+  assign o_idle = fetch_idle && job_idle && offs_idle && bag_idle && idx_idle && wgt_idle &&
+      cls_idle && disp_idle;
+
+`ifndef SYNTHESIS
+  a_pl_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pl_req_valid && !i_pl_req_ready |=> o_pl_req_valid && $stable(
+      {o_pl_req_copy, o_pl_req_table}
+  ));
+  a_pl_rsp_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pl_rsp_valid == pl_owner_valid_r[PL_LAT-1]);
+  a_jout_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_jout_valid && !i_jout_ready |=> o_jout_valid && $stable(
+      o_jout
+  ));
+  a_weights_paired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wpair_valid && wpair_ready |-> ipair_valid && ipair_ready && wpair_two == ipair_two &&
+        wpair_last == ipair_last);
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_araddr
+  ));
+`endif
+
+endmodule
