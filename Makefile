@@ -1,0 +1,42 @@
+# Misima-EGR build and test entry points. Tool-specific recipes (elab, synth,
+# pnr, the event-driven simulator) live in tools/tools.mk.
+
+SHELL       := /bin/bash
+BUILD       ?= build
+JOBS        ?= $(shell nproc)
+TOP         := msm_top
+RTL_F       := rtl/msm_top.f
+MACROS_F    := rtl/macros/macros.f
+PYTHON      ?= python3
+
+# shipped builds: full size, and the reduced size the layout runs at
+BUILD_FULL    := -GNUM_BANKS=16 -GLANDING_BYTES=65536
+BUILD_REDUCED := -GNUM_BANKS=2 -GLANDING_BYTES=16384
+
+# unused package constants document the specification, so that warning is off
+VERILATOR_LINT := verilator --lint-only -Wall -Wno-UNUSEDPARAM --top-module $(TOP) -f $(RTL_F) -f $(MACROS_F)
+
+.PHONY: all ci lint test regs-check perf clean
+
+all: lint test
+
+# what continuous integration runs
+ci: lint elab test
+
+lint:
+	$(VERILATOR_LINT) $(BUILD_FULL)
+	$(VERILATOR_LINT) $(BUILD_REDUCED)
+	slang -q --top $(TOP) -f $(RTL_F) -f $(MACROS_F) $(BUILD_FULL)
+	slang -q --top $(TOP) -f $(RTL_F) -f $(MACROS_F) $(BUILD_REDUCED)
+
+test: regs-check fpu-test pool-check-selftest
+
+regs-check:
+	$(PYTHON) sw/gen_regs.py --check
+
+clean:
+	rm -rf $(BUILD)
+
+include dv/tests/fpu/fpu.mk
+include dv/py/py.mk
+include tools/tools.mk
