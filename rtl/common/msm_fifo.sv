@@ -1,16 +1,16 @@
 module msm_fifo #(
-  parameter int WIDTH = 32,
-  parameter int DEPTH = 4
+    parameter int WIDTH = 32,
+    parameter int DEPTH = 4
 ) (
-  input  logic                     i_clk,
-  input  logic                     i_rst_n,
-  input  logic                     i_push_valid,
-  output logic                     o_push_ready,
-  input  logic [WIDTH-1:0]         i_push_data,
-  output logic                     o_pop_valid,
-  input  logic                     i_pop_ready,
-  output logic [WIDTH-1:0]         o_pop_data,
-  output logic [$clog2(DEPTH+3):0] o_count
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_push_valid,
+    output logic                     o_push_ready,
+    input  logic [        WIDTH-1:0] i_push_data,
+    output logic                     o_pop_valid,
+    input  logic                     i_pop_ready,
+    output logic [        WIDTH-1:0] o_pop_data,
+    output logic [$clog2(DEPTH+3):0] o_count
 );
 
   localparam int PTR_W = DEPTH > 1 ? $clog2(DEPTH) : 1;
@@ -66,12 +66,12 @@ module msm_fifo #(
     logic [PTR_W-1:0] rd_ptr_r;
     logic [CNT_W-1:0] ram_count_r;
     logic             rd_pend_r;
-    logic [1:0]       occ_r;
+    logic [      1:0] occ_r;
     logic [WIDTH-1:0] head_r;
     logic [WIDTH-1:0] tail_r;
     logic [WIDTH-1:0] ram_rdata;
     logic             rd_issue;
-    logic [1:0]       occ_after_pop;
+    logic [      1:0] occ_after_pop;
 
     assign occ_after_pop = occ_r - 2'(pop);
     assign rd_issue      = ram_count_r != '0 && (occ_after_pop + 2'(rd_pend_r)) < 2'd2;
@@ -81,16 +81,16 @@ module msm_fifo #(
     assign o_count       = ram_count_r + CNT_W'(occ_r) + CNT_W'(rd_pend_r);
 
     msm_ram_1r1w #(
-      .DEPTH (DEPTH),
-      .WIDTH (WIDTH)
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
     ) u_ram (
-      .i_clk   (i_clk),
-      .i_re    (rd_issue),
-      .i_raddr (rd_ptr_r),
-      .o_rdata (ram_rdata),
-      .i_we    (push),
-      .i_waddr (wr_ptr_r),
-      .i_wdata (i_push_data)
+        .i_clk  (i_clk),
+        .i_re   (rd_issue),
+        .i_raddr(rd_ptr_r),
+        .o_rdata(ram_rdata),
+        .i_we   (push),
+        .i_waddr(wr_ptr_r),
+        .i_wdata(i_push_data)
     );
 
     always_ff @(posedge i_clk) begin
@@ -141,7 +141,9 @@ module msm_fifo #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push_valid && !o_push_ready |-> !push);
   a_pop_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pop_valid && !i_pop_ready |=> o_pop_valid && $stable(o_pop_data));
+    o_pop_valid && !i_pop_ready |=> o_pop_valid && $stable(
+      o_pop_data
+  ));
 `endif
 
 endmodule

@@ -1,14 +1,14 @@
 module msm_ram_1r1w #(
-  parameter int DEPTH = 64,
-  parameter int WIDTH = 32
+    parameter int DEPTH = 64,
+    parameter int WIDTH = 32
 ) (
-  input  logic                     i_clk,
-  input  logic                     i_re,
-  input  logic [$clog2(DEPTH)-1:0] i_raddr,
-  output logic [WIDTH-1:0]         o_rdata,
-  input  logic                     i_we,
-  input  logic [$clog2(DEPTH)-1:0] i_waddr,
-  input  logic [WIDTH-1:0]         i_wdata
+    input  logic                     i_clk,
+    input  logic                     i_re,
+    input  logic [$clog2(DEPTH)-1:0] i_raddr,
+    output logic [        WIDTH-1:0] o_rdata,
+    input  logic                     i_we,
+    input  logic [$clog2(DEPTH)-1:0] i_waddr,
+    input  logic [        WIDTH-1:0] i_wdata
 );
 
   localparam int ADDR_W = $clog2(DEPTH);
@@ -38,10 +38,9 @@ module msm_ram_1r1w #(
   end else begin : g_macros
 
     logic [COLS*MACRO_WIDTH-1:0] wdata_pad;
-    logic [COLS*MACRO_WIDTH-1:0] rdata_row[ROWS];
-    logic [ROW_SEL_W-1:0]        rsel;
-    logic [ROW_SEL_W-1:0]        rsel_r;
-    logic [ROW_SEL_W-1:0]        wsel;
+    logic [COLS*MACRO_WIDTH-1:0] rdata_row [ROWS];
+    logic [       ROW_SEL_W-1:0] rsel;
+    logic [       ROW_SEL_W-1:0] wsel;
 
     assign wdata_pad = (COLS * MACRO_WIDTH)'(i_wdata);
 
@@ -51,12 +50,6 @@ module msm_ram_1r1w #(
     end else begin : g_one_row
       assign rsel = '0;
       assign wsel = '0;
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (i_re) begin
-        rsel_r <= rsel;
-      end
     end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
@@ -69,45 +62,57 @@ module msm_ram_1r1w #(
       for (genvar col = 0; col < COLS; col++) begin : g_col
         if (MACRO_DEPTH == 32) begin : g_32x46
           fakeregfile_32x46 u_macro (
-            .rclk      (i_clk),
-            .wclk      (i_clk),
-            .ren_in    (row_re),
-            .raddr_in  (MACRO_ADDR_W'(i_raddr)),
-            .rdata_out (rdata_row[row][col*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wen_in    (row_we),
-            .waddr_in  (MACRO_ADDR_W'(i_waddr)),
-            .wdata_in  (wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wmask_in  ({MACRO_WIDTH{1'b1}})
+              .rclk     (i_clk),
+              .wclk     (i_clk),
+              .ren_in   (row_re),
+              .raddr_in (MACRO_ADDR_W'(i_raddr)),
+              .rdata_out(rdata_row[row][col*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wen_in   (row_we),
+              .waddr_in (MACRO_ADDR_W'(i_waddr)),
+              .wdata_in (wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in ({MACRO_WIDTH{1'b1}})
           );
         end else if (MACRO_DEPTH == 64) begin : g_64x64
           fakeregfile_64x64 u_macro (
-            .rclk      (i_clk),
-            .wclk      (i_clk),
-            .ren_in    (row_re),
-            .raddr_in  (MACRO_ADDR_W'(i_raddr)),
-            .rdata_out (rdata_row[row][col*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wen_in    (row_we),
-            .waddr_in  (MACRO_ADDR_W'(i_waddr)),
-            .wdata_in  (wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wmask_in  ({MACRO_WIDTH{1'b1}})
+              .rclk     (i_clk),
+              .wclk     (i_clk),
+              .ren_in   (row_re),
+              .raddr_in (MACRO_ADDR_W'(i_raddr)),
+              .rdata_out(rdata_row[row][col*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wen_in   (row_we),
+              .waddr_in (MACRO_ADDR_W'(i_waddr)),
+              .wdata_in (wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in ({MACRO_WIDTH{1'b1}})
           );
         end else begin : g_128x64
           fakeregfile_128x64 u_macro (
-            .rclk      (i_clk),
-            .wclk      (i_clk),
-            .ren_in    (row_re),
-            .raddr_in  (MACRO_ADDR_W'(i_raddr)),
-            .rdata_out (rdata_row[row][col*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wen_in    (row_we),
-            .waddr_in  (MACRO_ADDR_W'(i_waddr)),
-            .wdata_in  (wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
-            .wmask_in  ({MACRO_WIDTH{1'b1}})
+              .rclk     (i_clk),
+              .wclk     (i_clk),
+              .ren_in   (row_re),
+              .raddr_in (MACRO_ADDR_W'(i_raddr)),
+              .rdata_out(rdata_row[row][col*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wen_in   (row_we),
+              .waddr_in (MACRO_ADDR_W'(i_waddr)),
+              .wdata_in (wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wmask_in ({MACRO_WIDTH{1'b1}})
           );
         end
       end
     end
 
-    assign o_rdata = WIDTH'(rdata_row[rsel_r]);
+    if (ROWS > 1) begin : g_row_mux
+      logic [ROW_SEL_W-1:0] rsel_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_re) begin
+          rsel_r <= rsel;
+        end
+      end
+
+      assign o_rdata = WIDTH'(rdata_row[rsel_r]);
+    end else begin : g_row_only
+      assign o_rdata = WIDTH'(rdata_row[0]);
+    end
 
   end
 

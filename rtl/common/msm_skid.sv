@@ -1,14 +1,14 @@
 module msm_skid #(
-  parameter int WIDTH = 32
+    parameter int WIDTH = 32
 ) (
-  input  logic             i_clk,
-  input  logic             i_rst_n,
-  input  logic             i_valid,
-  output logic             o_ready,
-  input  logic [WIDTH-1:0] i_data,
-  output logic             o_valid,
-  input  logic             i_ready,
-  output logic [WIDTH-1:0] o_data
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_valid,
+    output logic             o_ready,
+    input  logic [WIDTH-1:0] i_data,
+    output logic             o_valid,
+    input  logic             i_ready,
+    output logic [WIDTH-1:0] o_data
 );
 
   logic             out_valid_r;
@@ -48,7 +48,9 @@ module msm_skid #(
 `ifndef SYNTHESIS
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_ready |=> o_valid && $stable(o_data));
+    o_valid && !i_ready |=> o_valid && $stable(
+      o_data
+  ));
 `endif
 
 endmodule
