@@ -4,7 +4,8 @@ module msm_fe_bag
     parameter int BEATS_W = 7,
     parameter int ROUND_W = BATCH_W - 3,
     parameter int WORD_ADDR_W = ADDR_W - 2,
-    parameter int OUT_DEPTH = 8
+    parameter int OUT_DEPTH = 8,
+    parameter int BAG_DEPTH = BAG_SLOTS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -42,14 +43,13 @@ module msm_fe_bag
     input  logic [ LINE_W-1:0] i_offs_rd_data[2],
     input  logic               i_offs_rd_err [2],
 
-    // bag slots
-    input logic i_slot_free,
 
     // admitted bags
-    output logic   o_bag_valid,
-    input  logic   i_bag_ready,
-    output close_t o_bag,
-    output logic   o_bag_copy,
+    output logic                 o_bag_valid,
+    input  logic                 i_bag_ready,
+    output close_t               o_bag,
+    output logic   [TABLE_W-1:0] o_bag_tpos,
+    output logic                 o_bag_copy,
 
     // index and weight fetches
     output logic                   o_idx_valid,
@@ -71,7 +71,6 @@ module msm_fe_bag
 );
 
   localparam int A_DEPTH = 4;
-  localparam int CREDIT_W = BAG_SLOT_W + 1;
   localparam int POS_W = BATCH_W + 1;
 
   typedef struct packed {
@@ -106,94 +105,91 @@ module msm_fe_bag
   } fetch_t;
 
   // job
-  logic                           job_active_r;
-  logic   [        JOB_TAG_W-1:0] tag_r;
-  logic                           copy_r;
-  ofmt_e                          ofmt_r;
-  logic   [          BATCH_W-1:0] batch_r;
-  logic   [          NUM_T_W-1:0] tables_r;
-  logic                           half_r;
-  logic                           job_start;
+  logic                                job_active_r;
+  logic   [             JOB_TAG_W-1:0] tag_r;
+  logic                                copy_r;
+  ofmt_e                               ofmt_r;
+  logic   [               BATCH_W-1:0] batch_r;
+  logic   [               NUM_T_W-1:0] tables_r;
+  logic                                half_r;
+  logic                                job_start;
 
   // part A: descriptor read and offsets position
-  logic                           a_busy_r;
-  logic   [          BATCH_W-1:0] a_sample_r;
-  logic   [          TABLE_W-1:0] a_pos_r;
-  logic                           a1_valid_r;
-  logic   [          BATCH_W-1:0] a1_sample_r;
-  logic   [          TABLE_W-1:0] a1_pos_r;
-  logic                           a1_last_r;
-  logic                           a_issue;
-  logic                           a_last;
-  desc_t                          desc_wdata;
-  desc_t                          desc_rdata;
-  logic   [            POS_W-1:0] a1_end_pos;
-  logic   [                  4:0] a1_start_pos;
-  walk_t                          a1_walk;
-  logic                           fa_push_ready;
-  logic                           fa_valid;
-  walk_t                          fa_head;
-  logic   [  $clog2(A_DEPTH+3):0] fa_count;
+  logic                                a_busy_r;
+  logic   [               BATCH_W-1:0] a_sample_r;
+  logic   [               TABLE_W-1:0] a_pos_r;
+  logic                                a1_valid_r;
+  logic   [               BATCH_W-1:0] a1_sample_r;
+  logic   [               TABLE_W-1:0] a1_pos_r;
+  logic                                a1_last_r;
+  logic                                a_issue;
+  logic                                a_last;
+  desc_t                               desc_wdata;
+  desc_t                               desc_rdata;
+  logic   [                 POS_W-1:0] a1_end_pos;
+  logic   [                       4:0] a1_start_pos;
+  walk_t                               a1_walk;
+  logic                                fa_push_ready;
+  logic                                fa_valid;
+  walk_t                               fa_head;
+  logic   [       $clog2(A_DEPTH+3):0] fa_count;
 
   // part B: offsets read, length and fetch addresses
-  logic   [         CREDIT_W-1:0] credit_r;
-  logic   [       BAG_SLOT_W-1:0] seq_r;
-  logic   [          BATCH_W-1:0] b_sample_r;
-  logic                           b1_valid_r;
-  walk_t                          b1_r;
-  logic   [       BAG_SLOT_W-1:0] b1_slot_r;
-  logic                           b2_valid_r;
-  walk_t                          b2_r;
-  logic   [       BAG_SLOT_W-1:0] b2_slot_r;
-  logic   [                 31:0] b2_start_r;
-  logic   [                 31:0] b2_end_r;
-  logic                           b2_err_r;
-  logic                           b3_valid_r;
-  walk_t                          b3_r;
-  logic   [       BAG_SLOT_W-1:0] b3_slot_r;
-  logic                           b3_err_r;
-  logic   [                 32:0] b3_len_r;
-  logic   [      WORD_ADDR_W-1:0] b3_idx_start_r;
-  logic   [                 10:0] b3_idx_end_r;
-  logic   [      WORD_ADDR_W-1:0] b3_wgt_start_r;
-  logic   [                 10:0] b3_wgt_end_r;
-  logic                           b4_valid_r;
+  logic   [               BATCH_W-1:0] b_sample_r;
+  logic                                b1_valid_r;
+  walk_t                               b1_r;
+  logic                                b2_valid_r;
+  walk_t                               b2_r;
+  logic   [                      31:0] b2_start_r;
+  logic   [                      31:0] b2_end_r;
+  logic                                b2_err_r;
+  logic                                b3_valid_r;
+  walk_t                               b3_r;
+  logic                                b3_err_r;
+  logic   [                      32:0] b3_len_r;
+  logic   [           WORD_ADDR_W-1:0] b3_idx_start_r;
+  logic   [                      10:0] b3_idx_end_r;
+  logic   [           WORD_ADDR_W-1:0] b3_wgt_start_r;
+  logic   [                      10:0] b3_wgt_end_r;
+  logic                                b4_valid_r;
   // the last stage keeps the walk entry whole; its address fields are spent
   /* verilator lint_off UNUSEDSIGNAL */
-  walk_t                          b4_r;
+  walk_t                               b4_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic   [       BAG_SLOT_W-1:0] b4_slot_r;
-  logic                           b4_err_r;
-  logic                           b4_bad_r;
-  logic   [        BAG_LEN_W-1:0] b4_len_r;
-  logic   [      WORD_ADDR_W-1:0] b4_idx_start_r;
-  logic   [                  6:0] b4_idx_last_r;
-  logic   [      WORD_ADDR_W-1:0] b4_wgt_start_r;
-  logic   [                  6:0] b4_wgt_last_r;
-  logic   [                  6:0] b3_idx_last;
-  logic   [                  6:0] b3_wgt_last;
-  logic                           b_landed;
-  logic                           b_room;
-  logic                           b_issue;
-  logic   [                  2:0] b_inflight;
-  logic   [                 31:0] b1_start;
-  logic   [                 31:0] b1_end;
-  logic                           b1_err;
-  logic                           b4_fetch;
-  logic                           b4_wfetch;
-  close_t                         b4_bag;
-  fetch_t                         b4_idx;
-  fetch_t                         b4_wgt;
+  logic                                b4_err_r;
+  logic                                b4_bad_r;
+  logic   [             BAG_LEN_W-1:0] b4_len_r;
+  logic   [           WORD_ADDR_W-1:0] b4_idx_start_r;
+  logic   [                       6:0] b4_idx_last_r;
+  logic   [           WORD_ADDR_W-1:0] b4_wgt_start_r;
+  logic   [                       6:0] b4_wgt_last_r;
+  logic   [                       6:0] b3_idx_last;
+  logic   [                       6:0] b3_wgt_last;
+  logic                                b_landed;
+  logic                                b_room;
+  logic                                b_issue;
+  logic   [                       2:0] b_inflight;
+  logic   [                      31:0] b1_start;
+  logic   [                      31:0] b1_end;
+  logic                                b1_err;
+  logic                                b4_fetch;
+  logic                                b4_wfetch;
+  close_t                              b4_bag;
+  fetch_t                              b4_idx;
+  fetch_t                              b4_wgt;
 
   // output queues
-  logic                           bag_push_ready;
-  logic                           idx_push_ready;
-  logic                           wgt_push_ready;
-  logic   [$clog2(OUT_DEPTH+3):0] bag_count;
-  logic   [$clog2(OUT_DEPTH+3):0] idx_count;
-  logic   [$clog2(OUT_DEPTH+3):0] wgt_count;
-  fetch_t                         idx_head;
-  fetch_t                         wgt_head;
+  logic                                bag_push_ready;
+  logic                                bag_head_valid;
+  logic                                bag_head_ready;
+  logic   [$bits(close_t)+TABLE_W-1:0] bag_head;
+  logic                                idx_push_ready;
+  logic                                wgt_push_ready;
+  logic   [     $clog2(BAG_DEPTH+3):0] bag_count;
+  logic   [     $clog2(OUT_DEPTH+3):0] idx_count;
+  logic   [     $clog2(OUT_DEPTH+3):0] wgt_count;
+  fetch_t                              idx_head;
+  fetch_t                              wgt_head;
 
   // fetch span of one bag: lines, and beats up to the 4 KB page
   function automatic fetch_t fetch_span(input logic [WORD_ADDR_W-1:0] first_word,
@@ -323,13 +319,13 @@ module msm_fe_bag
       .o_count     (fa_count)
   );
 
-  // part B issue: end offset landed, a bag slot and room downstream
+  // part B issue: end offset landed and room downstream
   assign b_landed = {fa_head.end_round, NUM_T_W'(fa_head.pos)} < {i_landed_round, i_landed_pos};
   assign b_inflight = 3'(b1_valid_r) + 3'(b2_valid_r) + 3'(b3_valid_r) + 3'(b4_valid_r);
-  assign b_room = 32'(bag_count) + 32'(b_inflight) < OUT_DEPTH &&
+  assign b_room = 32'(bag_count) + 32'(b_inflight) < BAG_DEPTH &&
       32'(idx_count) + 32'(b_inflight) < OUT_DEPTH &&
       32'(wgt_count) + 32'(b_inflight) < OUT_DEPTH;
-  assign b_issue = fa_valid && b_landed && !i_offs_wr_busy && credit_r != '0 && b_room;
+  assign b_issue = fa_valid && b_landed && !i_offs_wr_busy && b_room;
 
   assign o_offs_rd_en = b_issue;
   assign o_offs_rd_pos = fa_head.pos;
@@ -344,17 +340,13 @@ module msm_fe_bag
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      credit_r   <= CREDIT_W'(BAG_SLOTS);
-      seq_r      <= '0;
       b_sample_r <= '0;
       b1_valid_r <= 1'b0;
       b2_valid_r <= 1'b0;
       b3_valid_r <= 1'b0;
       b4_valid_r <= 1'b0;
     end else begin
-      credit_r <= credit_r - CREDIT_W'(b_issue) + CREDIT_W'(i_slot_free);
       if (b_issue) begin
-        seq_r      <= seq_r + 1'b1;
         b_sample_r <= fa_head.sample;
       end else if (job_start) begin
         b_sample_r <= '0;
@@ -368,16 +360,13 @@ module msm_fe_bag
 
   always_ff @(posedge i_clk) begin
     b1_r           <= fa_head;
-    b1_slot_r      <= seq_r;
 
     b2_r           <= b1_r;
-    b2_slot_r      <= b1_slot_r;
     b2_start_r     <= b1_start;
     b2_end_r       <= b1_end;
     b2_err_r       <= b1_err;
 
     b3_r           <= b2_r;
-    b3_slot_r      <= b2_slot_r;
     b3_err_r       <= b2_err_r;
     b3_len_r       <= {1'b0, b2_end_r} - {1'b0, b2_start_r};
     b3_idx_start_r <= b2_r.indices + WORD_ADDR_W'(b2_start_r);
@@ -386,7 +375,6 @@ module msm_fe_bag
     b3_wgt_end_r   <= b2_r.weights[10:0] + b2_end_r[10:0];
 
     b4_r           <= b3_r;
-    b4_slot_r      <= b3_slot_r;
     b4_err_r       <= b3_err_r;
     b4_bad_r       <= b3_len_r[32] || b3_len_r[31:0] > 32'(MAX_BAG_LEN);
     b4_len_r       <= BAG_LEN_W'(b3_len_r);
@@ -408,7 +396,6 @@ module msm_fe_bag
 
   always_comb begin
     b4_bag          = '0;
-    b4_bag.bag      = b4_slot_r;
     b4_bag.tag      = tag_r;
     b4_bag.sample   = b4_r.sample;
     b4_bag.table_id = b4_r.table_id;
@@ -423,19 +410,35 @@ module msm_fe_bag
     end
   end
 
+  // bag records wait here while their indices are read; they take a bag slot only
+  // at classification, so the queue covers the host read latency
   msm_fifo #(
-      .WIDTH($bits(close_t)),
-      .DEPTH(OUT_DEPTH)
+      .WIDTH($bits(close_t) + TABLE_W),
+      .DEPTH(BAG_DEPTH)
   ) u_bag_out (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(b4_valid_r),
       .o_push_ready(bag_push_ready),
-      .i_push_data (b4_bag),
-      .o_pop_valid (o_bag_valid),
-      .i_pop_ready (i_bag_ready),
-      .o_pop_data  (o_bag),
+      .i_push_data ({b4_bag, b4_r.pos}),
+      .o_pop_valid (bag_head_valid),
+      .i_pop_ready (bag_head_ready),
+      .o_pop_data  (bag_head),
       .o_count     (bag_count)
+  );
+
+  // the lookup handshake ends at the skid, short of the queue's RAM read
+  msm_skid #(
+      .WIDTH($bits(close_t) + TABLE_W)
+  ) u_bag_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(bag_head_valid),
+      .o_ready(bag_head_ready),
+      .i_data (bag_head),
+      .o_valid(o_bag_valid),
+      .i_ready(i_bag_ready),
+      .o_data ({o_bag, o_bag_tpos})
   );
 
   assign o_bag_copy = copy_r;
@@ -482,14 +485,9 @@ module msm_fe_bag
   assign o_wgt_word = wgt_head.word;
 
   assign o_idle = !job_active_r && !a1_valid_r && !fa_valid && b_inflight == '0 &&
-      !o_bag_valid && !o_idx_valid && !o_wgt_valid;
+      bag_count == '0 && !o_bag_valid && !o_idx_valid && !o_wgt_valid;
 
 `ifndef SYNTHESIS
-  a_credit_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r <= CREDIT_W'(BAG_SLOTS));
-  a_credit_return :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_slot_free |-> credit_r != CREDIT_W'(BAG_SLOTS) || b_issue);
   a_walk_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) a1_valid_r |-> fa_push_ready);
   a_out_queues :

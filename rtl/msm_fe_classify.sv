@@ -2,16 +2,21 @@ module msm_fe_classify
   import msm_pkg::*;
 #(
     parameter int TIER_LINES = 32768,
-    parameter int LOC_DEPTH  = 16
+    parameter int LOC_DEPTH  = 16,
+    parameter int NUM_SLOTS  = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // admitted bags
-    input  logic   i_bag_valid,
-    output logic   o_bag_ready,
-    input  close_t i_bag,
-    input  logic   i_bag_copy,
+    input  logic                 i_bag_valid,
+    output logic                 o_bag_ready,
+    input  close_t               i_bag,
+    input  logic   [TABLE_W-1:0] i_bag_tpos,
+    input  logic                 i_bag_copy,
+
+    // bag slots freed by the merger
+    input logic i_slot_free,
 
     // index and weight pairs
     input  logic        i_idx_valid,
@@ -44,17 +49,19 @@ module msm_fe_classify
     input  logic        i_loc_ready,
     output logic        o_loc_first,
     output logic        o_loc_last,
+    output logic        o_loc_new_sample,
+    output logic        o_loc_new_job,
     output logic  [1:0] o_loc_use,
-    output tier_e       o_loc_tier [2],
-    output row_t        o_loc_row  [2],
+    output tier_e       o_loc_tier      [2],
+    output row_t        o_loc_row       [2],
     output err_t        o_loc_err,
 
     output logic o_idle
 );
 
-  localparam int NUM_SLOTS = 2;
+  localparam int SLOT_W = $clog2(NUM_SLOTS);
   localparam int LOOKUP_LAT = 2;
-  localparam int FREE_LAT = 1;
+  localparam int CREDIT_W = BAG_SLOT_W + 1;
   localparam int LOCATE_LAT = 7;
 
   typedef enum logic [1:0] {
@@ -74,6 +81,9 @@ module msm_fe_classify
   typedef struct packed {
     logic                  first;
     logic                  last;
+    logic                  new_sample;
+    logic                  new_job;
+    logic [TABLE_W-1:0]    tpos;
     logic                  weighted;
     logic [BAG_SLOT_W-1:0] bag;
     logic [DIM_W-1:0]      dim;
@@ -83,24 +93,28 @@ module msm_fe_classify
   typedef struct packed {
     logic        first;
     logic        last;
+    logic        new_sample;
+    logic        new_job;
     logic [1:0]  use_elem;
     tier_e [1:0] tier;
     row_t [1:0]  row;
     err_t        err;
   } loc_t;
 
-  slot_state_e                         slot_state_r   [ NUM_SLOTS];
-  close_t                              slot_bag_r     [ NUM_SLOTS];
-  map_meta_t                           slot_meta_r    [ NUM_SLOTS];
-  map_word_t                           slot_word_r    [ NUM_SLOTS];
-  logic                                fill_ptr_r;
-  logic                                act_ptr_r;
+  slot_state_e                         slot_state_r     [ NUM_SLOTS];
+  close_t                              slot_bag_r       [ NUM_SLOTS];
+  logic        [          TABLE_W-1:0] slot_tpos_r      [ NUM_SLOTS];
+  logic                                slot_new_sample_r[ NUM_SLOTS];
+  logic                                slot_new_job_r   [ NUM_SLOTS];
+  map_meta_t                           slot_meta_r      [ NUM_SLOTS];
+  map_word_t                           slot_word_r      [ NUM_SLOTS];
+  logic        [           SLOT_W-1:0] fill_ptr_r;
+  logic        [           SLOT_W-1:0] act_ptr_r;
+  logic        [         CREDIT_W-1:0] credit_r;
+  logic        [       BAG_SLOT_W-1:0] seq_r;
   logic                                started_r;
-  logic                                lk_valid_r     [LOOKUP_LAT];
-  logic                                lk_slot_r      [LOOKUP_LAT];
-  // a slot's word is read by the first two locate stages, then the slot is free
-  logic                                free_valid_r   [  FREE_LAT];
-  logic                                free_slot_r    [  FREE_LAT];
+  logic                                lk_valid_r       [LOOKUP_LAT];
+  logic        [           SLOT_W-1:0] lk_slot_r        [LOOKUP_LAT];
   logic        [       LOCATE_LAT-1:0] inflight_r;
 
   logic                                lookup_fire;
@@ -116,13 +130,14 @@ module msm_fe_classify
   logic                                issue_last;
   entry_t                              entry;
   lane_t                               lane1;
-  map_word_t                           words          [         2];
-  map_meta_t                           metas          [         2];
+  map_word_t                           words            [ NUM_SLOTS];
+  map_meta_t                           metas            [ NUM_SLOTS];
+  logic                                slots_free;
   logic        [                  1:0] loc_valid;
-  tier_e                               loc_tier       [         2];
-  fmt_e                                loc_fmt        [         2];
-  logic        [      LINE_ADDR_W-1:0] loc_line       [         2];
-  logic        [      ROW_LINES_W-1:0] loc_lines      [         2];
+  tier_e                               loc_tier         [         2];
+  fmt_e                                loc_fmt          [         2];
+  logic        [      LINE_ADDR_W-1:0] loc_line         [         2];
+  logic        [      ROW_LINES_W-1:0] loc_lines        [         2];
   logic        [                  1:0] loc_err;
   entry_t                              loc_entry;
   lane_t                               loc_lane1;
@@ -131,8 +146,8 @@ module msm_fe_classify
   logic                                loc_push_ready;
   logic        [$clog2(LOC_DEPTH+3):0] loc_count;
 
-  // lookups ahead of the bag walk, one per free slot
-  assign o_pl_req_valid = i_bag_valid && slot_state_r[fill_ptr_r] == SLOT_FREE;
+  // lookups ahead of the bag walk, one per free slot; the bag takes its bag slot here
+  assign o_pl_req_valid = i_bag_valid && slot_state_r[fill_ptr_r] == SLOT_FREE && credit_r != '0;
   assign o_pl_req_copy  = i_bag_copy;
   assign o_pl_req_table = i_bag.table_id;
   assign lookup_fire    = o_pl_req_valid && i_pl_req_ready;
@@ -164,6 +179,9 @@ module msm_fe_classify
     entry               = '0;
     entry.first         = !started_r;
     entry.last          = issue_last;
+    entry.new_sample    = slot_new_sample_r[act_ptr_r];
+    entry.new_job       = slot_new_job_r[act_ptr_r];
+    entry.tpos          = slot_tpos_r[act_ptr_r];
     entry.weighted      = act_weighted;
     entry.bag           = act_bag.bag;
     entry.dim           = slot_meta_r[act_ptr_r].dim;
@@ -186,8 +204,10 @@ module msm_fe_classify
   // slot sequence
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fill_ptr_r <= 1'b0;
-      act_ptr_r  <= 1'b0;
+      fill_ptr_r <= '0;
+      act_ptr_r  <= '0;
+      credit_r   <= CREDIT_W'(BAG_SLOTS);
+      seq_r      <= '0;
       started_r  <= 1'b0;
       inflight_r <= '0;
       for (int k = 0; k < NUM_SLOTS; k++) begin
@@ -196,29 +216,33 @@ module msm_fe_classify
       for (int k = 0; k < LOOKUP_LAT; k++) begin
         lk_valid_r[k] <= 1'b0;
       end
-      free_valid_r[0] <= 1'b0;
     end else begin
       inflight_r <= {inflight_r[LOCATE_LAT-2:0], issue};
+      credit_r   <= credit_r - CREDIT_W'(lookup_fire) + CREDIT_W'(i_slot_free);
+      if (lookup_fire) begin
+        seq_r <= seq_r + 1'b1;
+      end
 
       lk_valid_r[0] <= lookup_fire;
       for (int k = 1; k < LOOKUP_LAT; k++) begin
         lk_valid_r[k] <= lk_valid_r[k-1];
       end
-      free_valid_r[0] <= issue_last;
 
       if (lookup_fire) begin
         slot_state_r[fill_ptr_r] <= SLOT_LOOKUP;
-        fill_ptr_r               <= !fill_ptr_r;
+        fill_ptr_r               <= fill_ptr_r + 1'b1;
       end
       if (lk_valid_r[LOOKUP_LAT-1]) begin
         slot_state_r[lk_slot_r[LOOKUP_LAT-1]] <= SLOT_READY;
       end
-      if (free_valid_r[FREE_LAT-1]) begin
-        slot_state_r[free_slot_r[FREE_LAT-1]] <= SLOT_FREE;
+      // the word is read by the first two locate stages, in the cycle of the last issue
+      // and the next; a refill lands no earlier than three cycles after the free
+      if (issue_last) begin
+        slot_state_r[act_ptr_r] <= SLOT_FREE;
       end
 
       if (issue_last) begin
-        act_ptr_r <= !act_ptr_r;
+        act_ptr_r <= act_ptr_r + 1'b1;
         started_r <= 1'b0;
       end else if (issue) begin
         started_r <= 1'b1;
@@ -228,7 +252,11 @@ module msm_fe_classify
 
   always_ff @(posedge i_clk) begin
     if (lookup_fire) begin
-      slot_bag_r[fill_ptr_r] <= i_bag;
+      slot_bag_r[fill_ptr_r]        <= i_bag;
+      slot_bag_r[fill_ptr_r].bag    <= seq_r;
+      slot_tpos_r[fill_ptr_r]       <= i_bag_tpos;
+      slot_new_sample_r[fill_ptr_r] <= i_bag_tpos == '0;
+      slot_new_job_r[fill_ptr_r]    <= i_bag_tpos == '0 && i_bag.sample == '0;
     end
     lk_slot_r[0] <= fill_ptr_r;
     for (int k = 1; k < LOOKUP_LAT; k++) begin
@@ -238,12 +266,12 @@ module msm_fe_classify
       slot_meta_r[lk_slot_r[LOOKUP_LAT-1]] <= i_pl_rsp_meta;
       slot_word_r[lk_slot_r[LOOKUP_LAT-1]] <= i_pl_rsp_word;
     end
-    free_slot_r[0] <= act_ptr_r;
   end
 
   // two locate lanes
   msm_row_locate #(
       .TIER_LINES(TIER_LINES),
+      .NUM_WORDS (NUM_SLOTS),
       .SIDE_W    ($bits(entry_t))
   ) u_locate0 (
       .i_clk  (i_clk),
@@ -265,6 +293,7 @@ module msm_fe_classify
 
   msm_row_locate #(
       .TIER_LINES(TIER_LINES),
+      .NUM_WORDS (NUM_SLOTS),
       .SIDE_W    ($bits(lane_t))
   ) u_locate1 (
       .i_clk  (i_clk),
@@ -287,16 +316,19 @@ module msm_fe_classify
   // located pair: rows without an address or fetch error go on
   always_comb begin
     lane_t lanes[2];
-    lanes[0]       = loc_entry.lane;
-    lanes[1]       = loc_lane1;
-    loc_push       = '0;
-    loc_push.first = loc_entry.first;
-    loc_push.last  = loc_entry.last;
+    lanes[0]            = loc_entry.lane;
+    lanes[1]            = loc_lane1;
+    loc_push            = '0;
+    loc_push.first      = loc_entry.first;
+    loc_push.last       = loc_entry.last;
+    loc_push.new_sample = loc_entry.new_sample;
+    loc_push.new_job    = loc_entry.new_job;
     for (int k = 0; k < 2; k++) begin
       loc_push.use_elem[k]          = lanes[k].use_elem && !lanes[k].csr_err && !loc_err[k];
       loc_push.tier[k]              = loc_tier[k];
       loc_push.row[k].line          = loc_line[k];
       loc_push.row[k].lines         = loc_lines[k];
+      loc_push.row[k].meta.tpos     = loc_entry.tpos;
       loc_push.row[k].meta.bag      = loc_entry.bag;
       loc_push.row[k].meta.fmt      = loc_fmt[k];
       loc_push.row[k].meta.dim      = loc_entry.dim;
@@ -328,6 +360,8 @@ module msm_fe_classify
 
   assign o_loc_first = loc_head.first;
   assign o_loc_last = loc_head.last;
+  assign o_loc_new_sample = loc_head.new_sample;
+  assign o_loc_new_job = loc_head.new_job;
   assign o_loc_use = loc_head.use_elem;
   assign o_loc_tier[0] = loc_head.tier[0];
   assign o_loc_tier[1] = loc_head.tier[1];
@@ -335,10 +369,31 @@ module msm_fe_classify
   assign o_loc_row[1] = loc_head.row[1];
   assign o_loc_err = loc_head.err;
 
-  assign o_idle = slot_state_r[0] == SLOT_FREE && slot_state_r[1] == SLOT_FREE &&
-      inflight_r == '0 && !o_loc_valid;
+  always_comb begin
+    slots_free = 1'b1;
+    for (int k = 0; k < NUM_SLOTS; k++) begin
+      if (slot_state_r[k] != SLOT_FREE) begin
+        slots_free = 1'b0;
+      end
+    end
+  end
+
+  assign o_idle = slots_free && inflight_r == '0 && !o_loc_valid;
 
 `ifndef SYNTHESIS
+  a_credit_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r <= CREDIT_W'(BAG_SLOTS));
+  a_credit_return :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_slot_free |-> credit_r != CREDIT_W'(BAG_SLOTS) || lookup_fire);
+  a_slots_pow2 :
+  assert property (@(posedge i_clk) (NUM_SLOTS & (NUM_SLOTS - 1)) == 0 && NUM_SLOTS >= 2);
+  a_rsp_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lk_valid_r[LOOKUP_LAT-1] |-> slot_state_r[lk_slot_r[LOOKUP_LAT-1]] == SLOT_LOOKUP);
+  a_fill_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lookup_fire |-> fill_ptr_r != act_ptr_r || !act_ready);
   a_rsp_timing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_pl_rsp_valid == lk_valid_r[LOOKUP_LAT-1]);

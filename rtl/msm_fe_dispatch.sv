@@ -18,6 +18,8 @@ module msm_fe_dispatch
     output logic    o_loc_ready,
     input  logic    i_loc_first,
     input  logic    i_loc_last,
+    input  logic    i_loc_new_sample,
+    input  logic    i_loc_new_job,
     input  logic [1:0] i_loc_use,
     input  tier_e   i_loc_tier [2],
     input  row_t    i_loc_row  [2],
@@ -57,6 +59,8 @@ module msm_fe_dispatch
   row_t                               held_row_r        [NUM_TIERS];
   logic    [           BAG_LEN_W-1:0] rows_r            [NUM_TIERS];
   err_t                               bag_err_r;
+  logic                               sample_open_r     [NUM_TIERS];
+  logic                               job_open_r        [NUM_TIERS];
   logic                               flush_pending_r;
 
   // tier queues, two pushes and one pop a cycle
@@ -89,6 +93,8 @@ module msm_fe_dispatch
   logic                               held_valid_nxt    [NUM_TIERS];
   row_t                               held_row_nxt      [NUM_TIERS];
   logic    [           BAG_LEN_W-1:0] rows_nxt          [NUM_TIERS];
+  logic                               sample_open_nxt   [NUM_TIERS];
+  logic                               job_open_nxt      [NUM_TIERS];
   logic                               close_ok;
   logic                               on_reached;
   logic                               off_reached;
@@ -102,15 +108,19 @@ module msm_fe_dispatch
   assign o_loc_ready = take;
 
   // flush of the finished bag, then the rows of the entry, in index order;
-  // each tier keeps its newest row back until the next row or the bag end
+  // each tier keeps its newest row back until the next row or the bag end.
+  // a sample or job opened by a bag stays open on a tier until that tier's next row,
+  // because a tier may carry no row of the sample's first bags.
   always_comb begin
     for (int x = 0; x < NUM_TIERS; x++) begin
-      held_valid_nxt[x] = held_valid_r[x];
-      held_row_nxt[x]   = held_row_r[x];
-      rows_nxt[x]       = rows_r[x];
-      push_n[x]         = '0;
-      push_row[x][0]    = held_row_r[x];
-      push_row[x][1]    = held_row_r[x];
+      held_valid_nxt[x]  = held_valid_r[x];
+      held_row_nxt[x]    = held_row_r[x];
+      rows_nxt[x]        = rows_r[x];
+      sample_open_nxt[x] = sample_open_r[x];
+      job_open_nxt[x]    = job_open_r[x];
+      push_n[x]          = '0;
+      push_row[x][0]     = held_row_r[x];
+      push_row[x][1]     = held_row_r[x];
 
       if (do_flush) begin
         if (held_valid_r[x]) begin
@@ -122,6 +132,11 @@ module msm_fe_dispatch
         rows_nxt[x]       = '0;
       end
 
+      if (take && i_loc_first) begin
+        sample_open_nxt[x] = sample_open_nxt[x] || i_loc_new_sample;
+        job_open_nxt[x]    = job_open_nxt[x] || i_loc_new_job;
+      end
+
       if (take) begin
         for (int k = 0; k < 2; k++) begin
           if (i_loc_use[k] && i_loc_tier[k] == tier_e'(x)) begin
@@ -129,11 +144,15 @@ module msm_fe_dispatch
               push_row[x][push_n[x][0]] = held_row_nxt[x];
               push_n[x]                 = push_n[x] + 1'b1;
             end
-            held_valid_nxt[x]         = 1'b1;
-            held_row_nxt[x]           = i_loc_row[k];
-            held_row_nxt[x].meta.ord  = ORD_W'(rows_nxt[x]);
-            held_row_nxt[x].meta.last = 1'b0;
-            rows_nxt[x]               = rows_nxt[x] + 1'b1;
+            held_valid_nxt[x]                 = 1'b1;
+            held_row_nxt[x]                   = i_loc_row[k];
+            held_row_nxt[x].meta.ord          = ORD_W'(rows_nxt[x]);
+            held_row_nxt[x].meta.last         = 1'b0;
+            held_row_nxt[x].meta.sample_start = sample_open_nxt[x];
+            held_row_nxt[x].meta.job_start    = job_open_nxt[x];
+            rows_nxt[x]                       = rows_nxt[x] + 1'b1;
+            sample_open_nxt[x]                = 1'b0;
+            job_open_nxt[x]                   = 1'b0;
           end
         end
       end
@@ -185,8 +204,10 @@ module msm_fe_dispatch
       flush_pending_r <= 1'b0;
       bag_err_r       <= '0;
       for (int x = 0; x < NUM_TIERS; x++) begin
-        held_valid_r[x] <= 1'b0;
-        rows_r[x]       <= '0;
+        held_valid_r[x]  <= 1'b0;
+        rows_r[x]        <= '0;
+        sample_open_r[x] <= 1'b0;
+        job_open_r[x]    <= 1'b0;
       end
     end else begin
       if (take) begin
@@ -200,8 +221,10 @@ module msm_fe_dispatch
         bag_err_r <= '0;
       end
       for (int x = 0; x < NUM_TIERS; x++) begin
-        held_valid_r[x] <= held_valid_nxt[x];
-        rows_r[x]       <= rows_nxt[x];
+        held_valid_r[x]  <= held_valid_nxt[x];
+        rows_r[x]        <= rows_nxt[x];
+        sample_open_r[x] <= sample_open_nxt[x];
+        job_open_r[x]    <= job_open_nxt[x];
       end
     end
   end
@@ -320,6 +343,15 @@ module msm_fe_dispatch
     o_on_valid && !i_on_ready |=> o_on_valid && $stable(
       o_on_row
   ));
+  a_loc_job_sample :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_loc_valid && i_loc_first && i_loc_new_job |-> i_loc_new_sample);
+  a_off_job_sample :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_off_valid && o_off_row.meta.job_start |-> o_off_row.meta.sample_start);
+  a_on_job_sample :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_on_valid && o_on_row.meta.job_start |-> o_on_row.meta.sample_start);
   a_result_info :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) result_valid |-> info_valid);
   a_flush_before_next :

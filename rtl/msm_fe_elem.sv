@@ -49,56 +49,63 @@ module msm_fe_elem
     logic [3:0]           word;
   } bag_t;
 
+  typedef struct packed {
+    logic [31:0] data1;
+    logic [31:0] data0;
+    logic [1:0]  err;
+    logic        two;
+    logic        last;
+  } pair_t;
+
   // requests
-  req_t                         req_push;
-  bag_t                         bag_push;
-  logic                         req_push_ready;
-  logic                         req_valid;
-  req_t                         req_head;
-  logic                         req_pop;
-  logic                         req_second_r;
-  logic                         req_split;
+  req_t                          req_push;
+  bag_t                          bag_push;
+  logic                          req_push_ready;
+  logic                          req_valid;
+  req_t                          req_head;
+  logic                          req_pop;
+  logic                          req_second_r;
+  logic                          req_split;
   // queue fill levels are not needed, the ready outputs are used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(REQ_DEPTH+3):0] req_count;
+  logic  [$clog2(REQ_DEPTH+3):0] req_count;
 
   // unpacking
-  logic                         bag_push_ready;
-  logic                         bag_valid;
-  bag_t                         bag_head;
-  logic                         bag_pop;
-  logic [$clog2(BAG_DEPTH+3):0] bag_count;
+  logic                          bag_push_ready;
+  logic                          bag_valid;
+  bag_t                          bag_head;
+  logic                          bag_pop;
+  logic  [$clog2(BAG_DEPTH+3):0] bag_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                         bag_loaded_r;
-  logic [                  3:0] ptr_r;
-  logic [        BAG_LEN_W-1:0] rem_r;
-  logic                         cur_valid_r;
-  logic [           LINE_W-1:0] cur_data_r;
-  logic                         cur_err_r;
-  logic                         nxt_valid_r;
-  logic [           LINE_W-1:0] nxt_data_r;
-  logic                         nxt_err_r;
-  logic                         out_valid_r;
-  logic [                 31:0] out_data_r      [2];
-  logic [                  1:0] out_err_r;
-  logic                         out_two_r;
-  logic                         out_last_r;
+  logic                          bag_loaded_r;
+  logic  [                  3:0] ptr_r;
+  logic  [        BAG_LEN_W-1:0] rem_r;
+  logic                          cur_valid_r;
+  logic  [           LINE_W-1:0] cur_data_r;
+  logic                          cur_err_r;
+  logic                          nxt_valid_r;
+  logic  [           LINE_W-1:0] nxt_data_r;
+  logic                          nxt_err_r;
+  logic                          pair_ok;
+  logic                          pair_push_ready;
+  pair_t                         pair_push;
+  pair_t                         pair_head;
 
-  logic [                  3:0] ptr;
-  logic [        BAG_LEN_W-1:0] rem;
-  logic                         two;
-  logic                         from_nxt;
-  logic                         emit;
-  logic                         wrap;
-  logic                         drop_cur;
-  logic                         drop_nxt;
-  logic                         shift;
-  logic                         cur_valid_after;
-  logic                         nxt_valid_after;
-  logic                         beat_take;
-  logic [                 31:0] word0;
-  logic [                 31:0] word1;
-  logic                         err1;
+  logic  [                  3:0] ptr;
+  logic  [        BAG_LEN_W-1:0] rem;
+  logic                          two;
+  logic                          from_nxt;
+  logic                          emit;
+  logic                          wrap;
+  logic                          drop_cur;
+  logic                          drop_nxt;
+  logic                          shift;
+  logic                          cur_valid_after;
+  logic                          nxt_valid_after;
+  logic                          beat_take;
+  logic  [                 31:0] word0;
+  logic  [                 31:0] word1;
+  logic                          err1;
 
   assign o_bag_ready = req_push_ready && bag_push_ready;
   assign req_push    = '{line: i_bag_line, beats: i_bag_beats, first: i_bag_first};
@@ -160,8 +167,10 @@ module msm_fe_elem
   assign word1 = from_nxt ? nxt_data_r[31:0] : cur_data_r[32*4'(ptr+1'b1)+:32];
   assign err1 = from_nxt ? nxt_err_r : cur_err_r;
 
-  assign emit = bag_valid && cur_valid_r && (!from_nxt || nxt_valid_r) &&
-      (!out_valid_r || i_pair_ready);
+  // the pair output goes through a skid so the consumer's ready stops at a flop
+  // and never reaches the line retirement and the stream buffer read
+  assign pair_ok = bag_valid && cur_valid_r && (!from_nxt || nxt_valid_r);
+  assign emit = pair_ok && pair_push_ready;
   assign bag_pop = emit && rem <= BAG_LEN_W'(2);
   assign wrap = emit && ptr >= 4'd14 && two;
 
@@ -179,30 +188,19 @@ module msm_fe_elem
       bag_loaded_r <= 1'b0;
       cur_valid_r  <= 1'b0;
       nxt_valid_r  <= 1'b0;
-      out_valid_r  <= 1'b0;
     end else begin
       if (emit) begin
         bag_loaded_r <= !bag_pop;
       end
       cur_valid_r <= cur_valid_after || beat_take;
       nxt_valid_r <= nxt_valid_after ? 1'b1 : (cur_valid_after && beat_take);
-      if (emit) begin
-        out_valid_r <= 1'b1;
-      end else if (i_pair_ready) begin
-        out_valid_r <= 1'b0;
-      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (emit) begin
-      ptr_r         <= ptr + (two ? 4'd2 : 4'd1);
-      rem_r         <= rem - (two ? BAG_LEN_W'(2) : BAG_LEN_W'(1));
-      out_data_r[0] <= word0;
-      out_data_r[1] <= word1;
-      out_err_r     <= {err1 && two, cur_err_r};
-      out_two_r     <= two;
-      out_last_r    <= rem <= BAG_LEN_W'(2);
+      ptr_r <= ptr + (two ? 4'd2 : 4'd1);
+      rem_r <= rem - (two ? BAG_LEN_W'(2) : BAG_LEN_W'(1));
     end
     if (shift) begin
       cur_data_r <= nxt_data_r;
@@ -217,13 +215,35 @@ module msm_fe_elem
     end
   end
 
-  assign o_pair_valid = out_valid_r;
-  assign o_pair_data = out_data_r;
-  assign o_pair_err = out_err_r;
-  assign o_pair_two = out_two_r;
-  assign o_pair_last = out_last_r;
+  // pair output
+  assign pair_push = '{
+          data1: word1,
+          data0: word0,
+          err: {err1 && two, cur_err_r},
+          two: two,
+          last: rem <= BAG_LEN_W'(2)
+      };
 
-  assign o_idle = !req_valid && !bag_valid && !cur_valid_r && !nxt_valid_r && !out_valid_r;
+  msm_skid #(
+      .WIDTH($bits(pair_t))
+  ) u_pair_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(pair_ok),
+      .o_ready(pair_push_ready),
+      .i_data (pair_push),
+      .o_valid(o_pair_valid),
+      .i_ready(i_pair_ready),
+      .o_data (pair_head)
+  );
+
+  assign o_pair_data[0] = pair_head.data0;
+  assign o_pair_data[1] = pair_head.data1;
+  assign o_pair_err     = pair_head.err;
+  assign o_pair_two     = pair_head.two;
+  assign o_pair_last    = pair_head.last;
+
+  assign o_idle         = !req_valid && !bag_valid && !cur_valid_r && !nxt_valid_r && !o_pair_valid;
 
 `ifndef SYNTHESIS
   logic [63:0] pair_words;

@@ -73,6 +73,17 @@ module msm_frontend
   localparam int STREAM_INDICES = int'(HOST_ID_INDICES);
   localparam int STREAM_WEIGHTS = int'(HOST_ID_WEIGHTS);
 
+  // handshakes before the reset gate
+  logic                     job_ready;
+  logic                     ar_valid;
+  logic                     r_ready;
+  logic                     pl_valid;
+  logic                     off_valid;
+  logic                     on_valid;
+  logic                     close_valid;
+  logic                     jout_valid;
+  logic                     log_valid;
+
   // host streams
   logic                     req_valid       [NUM_STREAMS];
   logic                     req_ready       [NUM_STREAMS];
@@ -125,6 +136,7 @@ module msm_frontend
   logic                     bag_valid;
   logic                     bag_ready;
   close_t                   bag;
+  logic   [    TABLE_W-1:0] bag_tpos;
   logic                     bag_copy;
   logic                     bag_idle;
   logic                     idx_valid;
@@ -169,6 +181,8 @@ module msm_frontend
   logic                     loc_ready;
   logic                     loc_first;
   logic                     loc_last;
+  logic                     loc_new_sample;
+  logic                     loc_new_job;
   logic   [            1:0] loc_use;
   tier_e                    loc_tier        [          2];
   row_t                     loc_row         [          2];
@@ -202,14 +216,14 @@ module msm_frontend
       .m_axi_arlen  (m_axi_arlen),
       .m_axi_arsize (m_axi_arsize),
       .m_axi_arburst(m_axi_arburst),
-      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arvalid(ar_valid),
       .m_axi_arready(m_axi_arready),
       .m_axi_rid    (m_axi_rid),
       .m_axi_rdata  (m_axi_rdata),
       .m_axi_rresp  (m_axi_rresp),
       .m_axi_rlast  (m_axi_rlast),
       .m_axi_rvalid (m_axi_rvalid),
-      .m_axi_rready (m_axi_rready),
+      .m_axi_rready (r_ready),
       .o_idle       (fetch_idle)
   );
 
@@ -220,7 +234,7 @@ module msm_frontend
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_job_valid    (i_job_valid),
-      .o_job_ready    (o_job_ready),
+      .o_job_ready    (job_ready),
       .i_job          (i_job),
       .o_req_valid    (req_valid[STREAM_TLIST]),
       .i_req_ready    (req_ready[STREAM_TLIST]),
@@ -252,10 +266,10 @@ module msm_frontend
       .o_walk_tables  (walk_tables),
       .o_walk_half    (walk_half),
       .i_walk_done    (walk_done),
-      .o_jout_valid   (o_jout_valid),
+      .o_jout_valid   (jout_valid),
       .i_jout_ready   (i_jout_ready),
       .o_jout         (o_jout),
-      .o_log_valid    (o_log_valid),
+      .o_log_valid    (log_valid),
       .o_log          (o_log),
       .o_idle         (job_idle)
   );
@@ -328,10 +342,10 @@ module msm_frontend
       .o_offs_rd_pos      (offs_rd_pos),
       .i_offs_rd_data     (offs_rd_data),
       .i_offs_rd_err      (offs_rd_err),
-      .i_slot_free        (i_slot_free),
       .o_bag_valid        (bag_valid),
       .i_bag_ready        (bag_ready),
       .o_bag              (bag),
+      .o_bag_tpos         (bag_tpos),
       .o_bag_copy         (bag_copy),
       .o_idx_valid        (idx_valid),
       .i_idx_ready        (idx_ready),
@@ -411,72 +425,78 @@ module msm_frontend
   msm_fe_classify #(
       .TIER_LINES(TIER_LINES)
   ) u_classify (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_bag_valid   (bag_valid),
-      .o_bag_ready   (bag_ready),
-      .i_bag         (bag),
-      .i_bag_copy    (bag_copy),
-      .i_idx_valid   (ipair_valid),
-      .o_idx_ready   (ipair_ready),
-      .i_idx_data    (ipair_data),
-      .i_idx_err     (ipair_err),
-      .i_idx_two     (ipair_two),
-      .i_idx_last    (ipair_last),
-      .i_wgt_valid   (wpair_valid),
-      .o_wgt_ready   (wpair_ready),
-      .i_wgt_data    (wpair_data),
-      .i_wgt_err     (wpair_err),
-      .o_pl_req_valid(cls_pl_valid),
-      .i_pl_req_ready(cls_pl_ready),
-      .o_pl_req_copy (cls_pl_copy),
-      .o_pl_req_table(cls_pl_table),
-      .i_pl_rsp_valid(cls_rsp_valid),
-      .i_pl_rsp_meta (i_pl_rsp_meta),
-      .i_pl_rsp_word (i_pl_rsp_word),
-      .o_info_valid  (info_valid),
-      .i_info_ready  (info_ready),
-      .o_info        (info),
-      .o_loc_valid   (loc_valid),
-      .i_loc_ready   (loc_ready),
-      .o_loc_first   (loc_first),
-      .o_loc_last    (loc_last),
-      .o_loc_use     (loc_use),
-      .o_loc_tier    (loc_tier),
-      .o_loc_row     (loc_row),
-      .o_loc_err     (loc_err),
-      .o_idle        (cls_idle)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_bag_valid     (bag_valid),
+      .o_bag_ready     (bag_ready),
+      .i_bag           (bag),
+      .i_bag_tpos      (bag_tpos),
+      .i_bag_copy      (bag_copy),
+      .i_slot_free     (i_slot_free),
+      .i_idx_valid     (ipair_valid),
+      .o_idx_ready     (ipair_ready),
+      .i_idx_data      (ipair_data),
+      .i_idx_err       (ipair_err),
+      .i_idx_two       (ipair_two),
+      .i_idx_last      (ipair_last),
+      .i_wgt_valid     (wpair_valid),
+      .o_wgt_ready     (wpair_ready),
+      .i_wgt_data      (wpair_data),
+      .i_wgt_err       (wpair_err),
+      .o_pl_req_valid  (cls_pl_valid),
+      .i_pl_req_ready  (cls_pl_ready),
+      .o_pl_req_copy   (cls_pl_copy),
+      .o_pl_req_table  (cls_pl_table),
+      .i_pl_rsp_valid  (cls_rsp_valid),
+      .i_pl_rsp_meta   (i_pl_rsp_meta),
+      .i_pl_rsp_word   (i_pl_rsp_word),
+      .o_info_valid    (info_valid),
+      .i_info_ready    (info_ready),
+      .o_info          (info),
+      .o_loc_valid     (loc_valid),
+      .i_loc_ready     (loc_ready),
+      .o_loc_first     (loc_first),
+      .o_loc_last      (loc_last),
+      .o_loc_new_sample(loc_new_sample),
+      .o_loc_new_job   (loc_new_job),
+      .o_loc_use       (loc_use),
+      .o_loc_tier      (loc_tier),
+      .o_loc_row       (loc_row),
+      .o_loc_err       (loc_err),
+      .o_idle          (cls_idle)
   );
 
   msm_fe_dispatch u_dispatch (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_info_valid (info_valid),
-      .o_info_ready (info_ready),
-      .i_info       (info),
-      .i_loc_valid  (loc_valid),
-      .o_loc_ready  (loc_ready),
-      .i_loc_first  (loc_first),
-      .i_loc_last   (loc_last),
-      .i_loc_use    (loc_use),
-      .i_loc_tier   (loc_tier),
-      .i_loc_row    (loc_row),
-      .i_loc_err    (loc_err),
-      .o_off_valid  (o_off_valid),
-      .i_off_ready  (i_off_ready),
-      .o_off_row    (o_off_row),
-      .o_on_valid   (o_on_valid),
-      .i_on_ready   (i_on_ready),
-      .o_on_row     (o_on_row),
-      .o_close_valid(o_close_valid),
-      .i_close_ready(i_close_ready),
-      .o_close      (o_close),
-      .o_idle       (disp_idle)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_info_valid    (info_valid),
+      .o_info_ready    (info_ready),
+      .i_info          (info),
+      .i_loc_valid     (loc_valid),
+      .o_loc_ready     (loc_ready),
+      .i_loc_first     (loc_first),
+      .i_loc_last      (loc_last),
+      .i_loc_new_sample(loc_new_sample),
+      .i_loc_new_job   (loc_new_job),
+      .i_loc_use       (loc_use),
+      .i_loc_tier      (loc_tier),
+      .i_loc_row       (loc_row),
+      .i_loc_err       (loc_err),
+      .o_off_valid     (off_valid),
+      .i_off_ready     (i_off_ready),
+      .o_off_row       (o_off_row),
+      .o_on_valid      (on_valid),
+      .i_on_ready      (i_on_ready),
+      .o_on_row        (o_on_row),
+      .o_close_valid   (close_valid),
+      .i_close_ready   (i_close_ready),
+      .o_close         (o_close),
+      .o_idle          (disp_idle)
   );
 
   // placement lookups: table checks first; a request once offered stays offered
   assign pl_sel_chk     = pl_lock_r ? pl_lock_chk_r : chk_valid;
-  assign o_pl_req_valid = pl_sel_chk ? chk_valid : cls_pl_valid;
+  assign pl_valid       = pl_sel_chk ? chk_valid : cls_pl_valid;
   assign o_pl_req_copy  = pl_sel_chk ? chk_copy : cls_pl_copy;
   assign o_pl_req_table = pl_sel_chk ? chk_table : cls_pl_table;
   assign chk_ready      = pl_sel_chk && i_pl_req_ready;
@@ -489,8 +509,8 @@ module msm_frontend
         pl_owner_valid_r[k] <= 1'b0;
       end
     end else begin
-      pl_lock_r           <= o_pl_req_valid && !i_pl_req_ready;
-      pl_owner_valid_r[0] <= o_pl_req_valid && i_pl_req_ready;
+      pl_lock_r           <= pl_valid && !i_pl_req_ready;
+      pl_owner_valid_r[0] <= pl_valid && i_pl_req_ready;
       for (int k = 1; k < PL_LAT; k++) begin
         pl_owner_valid_r[k] <= pl_owner_valid_r[k-1];
       end
@@ -507,6 +527,18 @@ module msm_frontend
 
   assign chk_rsp_valid = i_pl_rsp_valid && pl_owner_chk_r[PL_LAT-1];
   assign cls_rsp_valid = i_pl_rsp_valid && !pl_owner_chk_r[PL_LAT-1];
+
+  // reset is synchronous, so the flops behind these outputs only clear at the first
+  // edge of reset; the gate keeps every port from offering or taking a transfer in reset
+  assign o_job_ready = job_ready && i_rst_n;
+  assign m_axi_arvalid = ar_valid && i_rst_n;
+  assign m_axi_rready = r_ready && i_rst_n;
+  assign o_pl_req_valid = pl_valid && i_rst_n;
+  assign o_off_valid = off_valid && i_rst_n;
+  assign o_on_valid = on_valid && i_rst_n;
+  assign o_close_valid = close_valid && i_rst_n;
+  assign o_jout_valid = jout_valid && i_rst_n;
+  assign o_log_valid = log_valid && i_rst_n;
 
   assign o_idle = fetch_idle && job_idle && offs_idle && bag_idle && idx_idle && wgt_idle &&
       cls_idle && disp_idle;

@@ -2,23 +2,24 @@ module msm_row_locate
   import msm_pkg::*;
 #(
     parameter int TIER_LINES = 32768,
+    parameter int NUM_WORDS = 2,
     parameter int SIDE_W = 1
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_valid,
-    input  logic      [    INDEX_W-1:0] i_index,
-    input  logic                        i_sel,
-    input  logic      [     SIDE_W-1:0] i_side,
-    input  map_word_t                   i_words[2],
-    input  map_meta_t                   i_metas[2],
-    output logic                        o_valid,
-    output tier_e                       o_tier,
-    output fmt_e                        o_fmt,
-    output logic      [LINE_ADDR_W-1:0] o_line,
-    output logic      [ROW_LINES_W-1:0] o_lines,
-    output logic                        o_err,
-    output logic      [     SIDE_W-1:0] o_side
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic                              i_valid,
+    input  logic      [          INDEX_W-1:0] i_index,
+    input  logic      [$clog2(NUM_WORDS)-1:0] i_sel,
+    input  logic      [           SIDE_W-1:0] i_side,
+    input  map_word_t                         i_words[NUM_WORDS],
+    input  map_meta_t                         i_metas[NUM_WORDS],
+    output logic                              o_valid,
+    output tier_e                             o_tier,
+    output fmt_e                              o_fmt,
+    output logic      [      LINE_ADDR_W-1:0] o_line,
+    output logic      [      ROW_LINES_W-1:0] o_lines,
+    output logic                              o_err,
+    output logic      [           SIDE_W-1:0] o_side
 );
 
   localparam int HALF_W = INDEX_W / 2;
@@ -26,90 +27,90 @@ module msm_row_locate
   localparam int TIER_END_W = LINE_ADDR_W + 1;
 
   // stage 1: range compares
-  logic                        s1_valid_r;
-  logic      [    INDEX_W-1:0] s1_index_r;
-  logic                        s1_sel_r;
-  logic      [     SIDE_W-1:0] s1_side_r;
-  logic      [ NUM_RANGES-1:0] s1_le_r;
+  logic                              s1_valid_r;
+  logic      [          INDEX_W-1:0] s1_index_r;
+  logic      [$clog2(NUM_WORDS)-1:0] s1_sel_r;
+  logic      [           SIDE_W-1:0] s1_side_r;
+  logic      [       NUM_RANGES-1:0] s1_le_r;
 
   // stage 2: range select
-  logic                        s2_valid_r;
-  logic      [    INDEX_W-1:0] s2_index_r;
-  logic      [     SIDE_W-1:0] s2_side_r;
-  logic                        s2_miss_r;
-  tier_e                       s2_tier_r;
-  fmt_e                        s2_fmt_r;
-  logic      [LINE_ADDR_W-1:0] s2_base_r;
-  logic      [   STRIDE_W-1:0] s2_stride_r;
-  logic      [    INDEX_W-1:0] s2_prev_r;
-  logic      [ROW_LINES_W-1:0] s2_lines_r;
+  logic                              s2_valid_r;
+  logic      [          INDEX_W-1:0] s2_index_r;
+  logic      [           SIDE_W-1:0] s2_side_r;
+  logic                              s2_miss_r;
+  tier_e                             s2_tier_r;
+  fmt_e                              s2_fmt_r;
+  logic      [      LINE_ADDR_W-1:0] s2_base_r;
+  logic      [         STRIDE_W-1:0] s2_stride_r;
+  logic      [          INDEX_W-1:0] s2_prev_r;
+  logic      [      ROW_LINES_W-1:0] s2_lines_r;
 
   // stage 3: offset in range
-  logic                        s3_valid_r;
-  logic      [     SIDE_W-1:0] s3_side_r;
-  logic                        s3_miss_r;
-  tier_e                       s3_tier_r;
-  fmt_e                        s3_fmt_r;
-  logic      [LINE_ADDR_W-1:0] s3_base_r;
-  logic      [   STRIDE_W-1:0] s3_stride_r;
-  logic      [    INDEX_W-1:0] s3_delta_r;
-  logic      [ROW_LINES_W-1:0] s3_lines_r;
+  logic                              s3_valid_r;
+  logic      [           SIDE_W-1:0] s3_side_r;
+  logic                              s3_miss_r;
+  tier_e                             s3_tier_r;
+  fmt_e                              s3_fmt_r;
+  logic      [      LINE_ADDR_W-1:0] s3_base_r;
+  logic      [         STRIDE_W-1:0] s3_stride_r;
+  logic      [          INDEX_W-1:0] s3_delta_r;
+  logic      [      ROW_LINES_W-1:0] s3_lines_r;
 
   // stage 4: partial products
-  logic                        s4_valid_r;
-  logic      [     SIDE_W-1:0] s4_side_r;
-  logic                        s4_miss_r;
-  tier_e                       s4_tier_r;
-  fmt_e                        s4_fmt_r;
-  logic      [LINE_ADDR_W-1:0] s4_base_r;
-  logic      [     PART_W-1:0] s4_prod_lo_r;
-  logic      [     PART_W-1:0] s4_prod_hi_r;
-  logic      [ROW_LINES_W-1:0] s4_lines_r;
+  logic                              s4_valid_r;
+  logic      [           SIDE_W-1:0] s4_side_r;
+  logic                              s4_miss_r;
+  tier_e                             s4_tier_r;
+  fmt_e                              s4_fmt_r;
+  logic      [      LINE_ADDR_W-1:0] s4_base_r;
+  logic      [           PART_W-1:0] s4_prod_lo_r;
+  logic      [           PART_W-1:0] s4_prod_hi_r;
+  logic      [      ROW_LINES_W-1:0] s4_lines_r;
 
   // stage 5: product
-  logic                        s5_valid_r;
-  logic      [     SIDE_W-1:0] s5_side_r;
-  logic                        s5_miss_r;
-  tier_e                       s5_tier_r;
-  fmt_e                        s5_fmt_r;
-  logic      [LINE_ADDR_W-1:0] s5_base_r;
-  logic      [LINE_ADDR_W-1:0] s5_prod_r;
-  logic      [ROW_LINES_W-1:0] s5_lines_r;
+  logic                              s5_valid_r;
+  logic      [           SIDE_W-1:0] s5_side_r;
+  logic                              s5_miss_r;
+  tier_e                             s5_tier_r;
+  fmt_e                              s5_fmt_r;
+  logic      [      LINE_ADDR_W-1:0] s5_base_r;
+  logic      [      LINE_ADDR_W-1:0] s5_prod_r;
+  logic      [      ROW_LINES_W-1:0] s5_lines_r;
 
   // stage 6: line address
-  logic                        s6_valid_r;
-  logic      [     SIDE_W-1:0] s6_side_r;
-  logic                        s6_miss_r;
-  tier_e                       s6_tier_r;
-  fmt_e                        s6_fmt_r;
-  logic      [LINE_ADDR_W-1:0] s6_line_r;
-  logic      [ROW_LINES_W-1:0] s6_lines_r;
+  logic                              s6_valid_r;
+  logic      [           SIDE_W-1:0] s6_side_r;
+  logic                              s6_miss_r;
+  tier_e                             s6_tier_r;
+  fmt_e                              s6_fmt_r;
+  logic      [      LINE_ADDR_W-1:0] s6_line_r;
+  logic      [      ROW_LINES_W-1:0] s6_lines_r;
 
   // stage 7: address checks
-  logic                        s7_valid_r;
-  logic      [     SIDE_W-1:0] s7_side_r;
-  logic                        s7_err_r;
-  tier_e                       s7_tier_r;
-  fmt_e                        s7_fmt_r;
-  logic      [LINE_ADDR_W-1:0] s7_line_r;
-  logic      [ROW_LINES_W-1:0] s7_lines_r;
+  logic                              s7_valid_r;
+  logic      [           SIDE_W-1:0] s7_side_r;
+  logic                              s7_err_r;
+  tier_e                             s7_tier_r;
+  fmt_e                              s7_fmt_r;
+  logic      [      LINE_ADDR_W-1:0] s7_line_r;
+  logic      [      ROW_LINES_W-1:0] s7_lines_r;
 
-  map_word_t                   s0_word;
-  logic      [RANGE_CNT_W-1:0] s0_count;
-  logic      [ NUM_RANGES-1:0] s0_le;
-  map_word_t                   s1_word;
-  logic      [      DIM_W-1:0] s1_dim;
-  logic      [ NUM_RANGES-1:0] s1_first;
-  logic      [ NUM_RANGES-1:0] s1_prev_sel;
-  tier_e                       s1_tier;
-  fmt_e                        s1_fmt;
-  logic      [LINE_ADDR_W-1:0] s1_base;
-  logic      [   STRIDE_W-1:0] s1_stride;
-  logic      [    INDEX_W-1:0] s1_prev;
-  logic      [LINE_ADDR_W-1:0] s5_prod;
-  logic      [            7:0] s6_page_end;
-  logic      [ TIER_END_W-1:0] s6_tier_end;
-  logic                        s6_err;
+  map_word_t                         s0_word;
+  logic      [      RANGE_CNT_W-1:0] s0_count;
+  logic      [       NUM_RANGES-1:0] s0_le;
+  map_word_t                         s1_word;
+  logic      [            DIM_W-1:0] s1_dim;
+  logic      [       NUM_RANGES-1:0] s1_first;
+  logic      [       NUM_RANGES-1:0] s1_prev_sel;
+  tier_e                             s1_tier;
+  fmt_e                              s1_fmt;
+  logic      [      LINE_ADDR_W-1:0] s1_base;
+  logic      [         STRIDE_W-1:0] s1_stride;
+  logic      [          INDEX_W-1:0] s1_prev;
+  logic      [      LINE_ADDR_W-1:0] s5_prod;
+  logic      [                  7:0] s6_page_end;
+  logic      [       TIER_END_W-1:0] s6_tier_end;
+  logic                              s6_err;
 
   assign s0_word  = i_words[i_sel];
   assign s0_count = i_metas[i_sel].count;
