@@ -29,7 +29,7 @@ lint:
 	slang -q --top $(TOP) -f $(RTL_F) -f $(MACROS_F) $(BUILD_FULL)
 	slang -q --top $(TOP) -f $(RTL_F) -f $(MACROS_F) $(BUILD_REDUCED)
 
-test: regs-check fpu-test pool-check-selftest
+test: regs-check fpu-test pool-check-selftest test-landing
 
 regs-check:
 	$(PYTHON) sw/gen_regs.py --check
@@ -37,6 +37,7 @@ regs-check:
 clean:
 	rm -rf $(BUILD)
 
+include dv/unit/landing/landing.mk
 include dv/tests/fpu/fpu.mk
 include dv/py/py.mk
 include tools/tools.mk

@@ -1,0 +1,25 @@
+# landing buffer unit testbench, at the reduced and the full size
+LANDING_DIR    := dv/unit/landing
+LANDING_BUILD  ?= $(BUILD)/landing
+LANDING_SEEDS  ?= 1 2 3
+LANDING_SIZES  := 16384 65536
+LANDING_RTL    := rtl/msm_pkg.sv $(wildcard rtl/common/*.sv) $(wildcard rtl/macros/*.sv) \
+                  $(wildcard rtl/msm_landing*.sv)
+LANDING_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl \
+                  --x-assign unique --x-initial unique -O2
+
+.PHONY: test-landing
+
+$(LANDING_BUILD)/%/Vtb_landing: $(LANDING_RTL) $(LANDING_DIR)/tb_landing.sv
+	mkdir -p $(LANDING_BUILD)
+	verilator $(LANDING_VFLAGS) -GLANDING_BYTES=$* --Mdir $(LANDING_BUILD)/$* \
+	  --top-module tb_landing $(LANDING_RTL) $(LANDING_DIR)/tb_landing.sv \
+	  >$(LANDING_BUILD)/$*.log 2>&1 || (tail -20 $(LANDING_BUILD)/$*.log; exit 1)
+
+# random initial state per seed; any failed scenario or assertion stops the run
+test-landing: $(foreach size,$(LANDING_SIZES),$(LANDING_BUILD)/$(size)/Vtb_landing)
+	set -e; for size in $(LANDING_SIZES); do for seed in $(LANDING_SEEDS); do \
+	  echo "landing $$size seed $$seed"; \
+	  $(LANDING_BUILD)/$$size/Vtb_landing +seed=$$seed +verilator+seed+$$seed \
+	    +verilator+rand+reset+2; \
+	done; done
