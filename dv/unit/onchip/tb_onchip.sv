@@ -1,0 +1,1029 @@
+`timescale 1ns / 1ps
+
+module tb_onchip #(
+    parameter int NB = 4
+);
+
+  import msm_pkg::*;
+
+  localparam int TIER_LINES = NB * BANK_WORDS;
+  localparam int MACRO_COLS = 15;
+  localparam int MACRO_W = 39;
+  localparam int CODE_LINE_W = 576;
+  localparam int LOADED = 512;
+  localparam int TIMEOUT = 2_000_000;
+
+  logic                     clk;
+  logic                     rst_n;
+
+  logic                     row_valid;
+  logic                     row_ready;
+  row_t                     row;
+  logic                     rb_valid;
+  logic                     rb_ready;
+  rbeat_t                   rb;
+  logic   [  LOAD_ID_W-1:0] awid;
+  logic   [LOAD_ADDR_W-1:0] awaddr;
+  logic   [            7:0] awlen;
+  logic   [            2:0] awsize;
+  logic   [            1:0] awburst;
+  logic                     awvalid;
+  logic                     awready;
+  logic   [ AXI_DATA_W-1:0] wdata;
+  logic   [ AXI_STRB_W-1:0] wstrb;
+  logic                     wlast;
+  logic                     wvalid;
+  logic                     wready;
+  logic   [  LOAD_ID_W-1:0] bid;
+  logic   [            1:0] bresp;
+  logic                     bvalid;
+  logic                     bready;
+  logic   [  LOAD_ID_W-1:0] arid;
+  logic   [LOAD_ADDR_W-1:0] araddr;
+  logic   [            7:0] arlen;
+  logic   [            2:0] arsize;
+  logic   [            1:0] arburst;
+  logic                     arvalid;
+  logic                     arready;
+  logic   [  LOAD_ID_W-1:0] rid;
+  logic   [ AXI_DATA_W-1:0] rdata;
+  logic   [            1:0] rresp;
+  logic                     rlast;
+  logic                     rvalid;
+  logic                     rready;
+  logic                     ecc_corr;
+  logic                     ecc_uncorr;
+  logic   [LINE_ADDR_W-1:0] ecc_addr;
+  logic                     idle;
+
+  msm_onchip #(
+      .NUM_BANKS(NB)
+  ) dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_row_valid  (row_valid),
+      .o_row_ready  (row_ready),
+      .i_row        (row),
+      .o_rb_valid   (rb_valid),
+      .i_rb_ready   (rb_ready),
+      .o_rb         (rb),
+      .s_axi_awid   (awid),
+      .s_axi_awaddr (awaddr),
+      .s_axi_awlen  (awlen),
+      .s_axi_awsize (awsize),
+      .s_axi_awburst(awburst),
+      .s_axi_awvalid(awvalid),
+      .s_axi_awready(awready),
+      .s_axi_wdata  (wdata),
+      .s_axi_wstrb  (wstrb),
+      .s_axi_wlast  (wlast),
+      .s_axi_wvalid (wvalid),
+      .s_axi_wready (wready),
+      .s_axi_bid    (bid),
+      .s_axi_bresp  (bresp),
+      .s_axi_bvalid (bvalid),
+      .s_axi_bready (bready),
+      .s_axi_arid   (arid),
+      .s_axi_araddr (araddr),
+      .s_axi_arlen  (arlen),
+      .s_axi_arsize (arsize),
+      .s_axi_arburst(arburst),
+      .s_axi_arvalid(arvalid),
+      .s_axi_arready(arready),
+      .s_axi_rid    (rid),
+      .s_axi_rdata  (rdata),
+      .s_axi_rresp  (rresp),
+      .s_axi_rlast  (rlast),
+      .s_axi_rvalid (rvalid),
+      .s_axi_rready (rready),
+      .o_ecc_corr   (ecc_corr),
+      .o_ecc_uncorr (ecc_uncorr),
+      .o_ecc_addr   (ecc_addr),
+      .o_idle       (idle)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // checks
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %0t: %s", $time, what);
+    end
+  endfunction
+
+  // reference image of the tier, logical data per loaded line
+  logic [LINE_W-1:0] image[int];
+
+  // raw bank access through the macro models
+  wire [MACRO_W-1:0] bd_col[NB][MACRO_COLS];
+  int bd_word;
+  int bd_bank;
+  logic bd_poke;
+  logic [MACRO_W*MACRO_COLS-1:0] bd_wdata;
+
+  for (genvar b = 0; b < NB; b++) begin : g_bd
+    for (genvar c = 0; c < MACRO_COLS; c++) begin : g_col
+      assign bd_col[b][c] = dut.g_bank[b].u_ram.g_macros.g_row[0].g_col[c].g_2048x39.u_macro.mem[bd_word];
+      always @(posedge bd_poke) begin
+        if (bd_bank == b) begin
+          dut.g_bank[b].u_ram.g_macros.g_row[0].g_col[c].g_2048x39.u_macro.mem[bd_word] <= bd_wdata[c*MACRO_W+:MACRO_W];
+        end
+      end
+    end
+  end
+
+  task automatic raw_read(input int line, output logic [CODE_LINE_W-1:0] code);
+    logic [MACRO_W*MACRO_COLS-1:0] all;
+    bd_bank = line % NB;
+    bd_word = line / NB;
+    #0.1;
+    for (int c = 0; c < MACRO_COLS; c++) begin
+      all[c*MACRO_W+:MACRO_W] = bd_col[bd_bank][c];
+    end
+    code = all[CODE_LINE_W-1:0];
+  endtask
+
+  task automatic raw_write(input int line, input logic [CODE_LINE_W-1:0] code);
+    bd_bank  = line % NB;
+    bd_word  = line / NB;
+    bd_wdata = {{(MACRO_W * MACRO_COLS - CODE_LINE_W) {1'b0}}, code};
+    bd_poke  = 1'b1;
+    #0.1;
+    bd_poke = 1'b0;
+    #0.1;
+  endtask
+
+  // flip bits of a raw code word: word w, bit positions within its 72 bits
+  task automatic inject(input int line, input int word, input int bit_a, input int bit_b);
+    logic [CODE_LINE_W-1:0] code;
+    raw_read(line, code);
+    code[word*72+bit_a] = !code[word*72+bit_a];
+    if (bit_b >= 0) begin
+      code[word*72+bit_b] = !code[word*72+bit_b];
+    end
+    raw_write(line, code);
+  endtask
+
+  // ecc event monitor
+  int corr_events = 0;
+  int uncorr_events = 0;
+  int last_corr_addr = -1;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (ecc_corr) begin
+        corr_events++;
+        last_corr_addr = int'(ecc_addr);
+      end
+      if (ecc_uncorr) begin
+        uncorr_events++;
+      end
+    end
+  end
+
+  // row stream: expected beats are built from the image when the row is sent
+  typedef struct {
+    rbeat_t beat;
+    bit has_hi;
+    bit check_data;
+  } exp_beat_t;
+
+  row_t      row_q              [$];
+  exp_beat_t exp_q              [$];
+  int        rb_ready_pct = 100;
+  int        beats_seen = 0;
+  bit        uncorr_lines       [int];
+
+  task automatic send_row(input int line, input int lines);
+    row_t r;
+    r.meta        = '0;
+    r.meta.tpos   = TABLE_W'($urandom);
+    r.meta.bag    = BAG_SLOT_W'($urandom);
+    r.meta.ord    = ORD_W'($urandom);
+    r.meta.last   = 1'($urandom);
+    r.meta.fmt    = fmt_e'($urandom_range(0, 3));
+    r.meta.dim    = DIM_W'($urandom);
+    r.meta.weight = $urandom;
+    r.line        = LINE_ADDR_W'(line);
+    r.lines       = ROW_LINES_W'(lines);
+    row_q.push_back(r);
+  endtask
+
+  initial begin
+    row_valid = 1'b0;
+    row = '0;
+    forever begin
+      @(negedge clk);
+      if (!rst_n) begin
+        row_valid = 1'b0;
+      end else if (row_valid) begin
+        // still offered, nothing to do until taken
+      end else if (row_q.size() != 0) begin
+        row       = row_q.pop_front();
+        row_valid = 1'b1;
+      end
+      #1;
+      if (row_valid && row_ready && rst_n) begin
+        expect_row(row);
+        @(posedge clk);
+        #1;
+        row_valid = 1'b0;
+      end
+    end
+  end
+
+  function automatic void expect_row(input row_t r);
+    int beats;
+    beats = (int'(r.lines) + 1) / 2;
+    for (int k = 0; k < beats; k++) begin
+      exp_beat_t e;
+      int lo;
+      int hi;
+      lo                      = int'(r.line) + 2 * k;
+      hi                      = lo + 1;
+      e.beat                  = '0;
+      e.beat.meta             = r.meta;
+      e.beat.beat             = RBEAT_IDX_W'(k);
+      e.beat.beat_last        = k == beats - 1;
+      e.has_hi                = 2 * k + 1 < int'(r.lines);
+      e.beat.err.ecc_uncorr   = uncorr_lines.exists(lo) || (e.has_hi && uncorr_lines.exists(hi));
+      e.check_data            = !e.beat.err.ecc_uncorr;
+      e.beat.data[LINE_W-1:0] = image.exists(lo) ? image[lo] : '0;
+      if (e.has_hi) begin
+        e.beat.data[RBEAT_W-1:LINE_W] = image.exists(hi) ? image[hi] : '0;
+      end
+      exp_q.push_back(e);
+    end
+  endfunction
+
+  initial begin
+    rb_ready = 1'b0;
+    forever begin
+      @(negedge clk);
+      rb_ready = rst_n && ($urandom_range(1, 100) <= rb_ready_pct);
+      #1;
+      if (rb_valid && rb_ready) begin
+        if (exp_q.size() == 0) begin
+          check(0, "row beat with nothing expected");
+        end else begin
+          exp_beat_t e;
+          e = exp_q.pop_front();
+          beats_seen++;
+          check(
+              rb.meta == e.beat.meta && rb.beat == e.beat.beat && rb.beat_last == e.beat.beat_last,
+              $sformatf("row beat meta/index (beat %0d)", e.beat.beat));
+          check(rb.err == e.beat.err, $sformatf("row beat err %b expected %b", rb.err, e.beat.err));
+          if (e.check_data) begin
+            check(rb.data[LINE_W-1:0] == e.beat.data[LINE_W-1:0], "row beat low line data");
+            if (e.has_hi) begin
+              check(rb.data[RBEAT_W-1:LINE_W] == e.beat.data[RBEAT_W-1:LINE_W],
+                    "row beat high line data");
+            end
+          end
+        end
+      end
+    end
+  end
+
+  task automatic wait_rows_done();
+    int guard;
+    guard = 0;
+    while ((row_q.size() != 0 || row_valid || exp_q.size() != 0) && guard < 200000) begin
+      @(negedge clk);
+      guard++;
+    end
+    check(guard < 200000, "row stream drained");
+  endtask
+
+  // load port, write side
+  int wvalid_pct = 100;
+  int bready_pct = 100;
+
+  task automatic axi_write(input int line, input int beats, input logic [LINE_W-1:0] data[],
+                           input logic [AXI_STRB_W-1:0] strb[], input logic [2:0] size,
+                           input logic [1:0] burst, output logic [1:0] resp);
+    logic [LOAD_ID_W-1:0] id;
+    id = LOAD_ID_W'($urandom);
+    @(negedge clk);
+    awid    = id;
+    awaddr  = LOAD_ADDR_W'(line) << 6;
+    awlen   = 8'(beats - 1);
+    awsize  = size;
+    awburst = burst;
+    awvalid = 1'b1;
+    #1;
+    while (!awready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    awvalid = 1'b0;
+    for (int i = 0; i < beats; i++) begin
+      @(negedge clk);
+      while ($urandom_range(
+          1, 100
+      ) > wvalid_pct) begin
+        wvalid = 1'b0;
+        @(negedge clk);
+      end
+      wdata  = data[i];
+      wstrb  = strb[i];
+      wlast  = i == beats - 1;
+      wvalid = 1'b1;
+      #1;
+      while (!wready) begin
+        @(negedge clk);
+        #1;
+      end
+      @(posedge clk);
+      #1;
+      wvalid = 1'b0;
+    end
+    forever begin
+      @(negedge clk);
+      bready = $urandom_range(1, 100) <= bready_pct;
+      #1;
+      if (bvalid && bready) begin
+        break;
+      end
+    end
+    resp = bresp;
+    check(bid == id, "write response id");
+    @(posedge clk);
+    #1;
+    bready = 1'b0;
+  endtask
+
+  // model update for a write that the design accepted
+  function automatic void model_write(input int line, input logic [LINE_W-1:0] data,
+                                      input logic [AXI_STRB_W-1:0] strb);
+    logic [LINE_W-1:0] old;
+    old = image.exists(line) ? image[line] : '0;
+    for (int b = 0; b < AXI_STRB_W; b++) begin
+      if (strb[b]) begin
+        old[b*8+:8] = data[b*8+:8];
+      end
+    end
+    image[line] = old;
+  endfunction
+
+  // load port, read side
+  int rready_pct = 100;
+
+  task automatic axi_read(input int line, input int beats, input logic [2:0] size,
+                          input logic [1:0] burst, output logic [LINE_W-1:0] data[],
+                          output logic [1:0] resp[]);
+    logic [LOAD_ID_W-1:0] id;
+    id   = LOAD_ID_W'($urandom);
+    data = new[beats];
+    resp = new[beats];
+    @(negedge clk);
+    arid    = id;
+    araddr  = LOAD_ADDR_W'(line) << 6;
+    arlen   = 8'(beats - 1);
+    arsize  = size;
+    arburst = burst;
+    arvalid = 1'b1;
+    #1;
+    while (!arready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    #1;
+    arvalid = 1'b0;
+    for (int i = 0; i < beats; i++) begin
+      forever begin
+        @(negedge clk);
+        rready = $urandom_range(1, 100) <= rready_pct;
+        #1;
+        if (rvalid && rready) begin
+          break;
+        end
+      end
+      data[i] = rdata;
+      resp[i] = rresp;
+      check(rid == id, "read id");
+      check(rlast == (i == beats - 1), "read last");
+      @(posedge clk);
+      #1;
+      rready = 1'b0;
+    end
+  endtask
+
+  function automatic logic [LINE_W-1:0] rand_line();
+    logic [LINE_W-1:0] v;
+    for (int i = 0; i < LINE_W / 32; i++) begin
+      v[i*32+:32] = $urandom;
+    end
+    return v;
+  endfunction
+
+  function automatic logic [AXI_STRB_W-1:0] rand_strb(input int kind);
+    logic [AXI_STRB_W-1:0] s;
+    s = '0;
+    unique case (kind)
+      0: s = '1;
+      1: begin
+        // whole 64-bit words
+        for (int w = 0; w < 8; w++) begin
+          if ($urandom_range(0, 1) == 1) begin
+            s[w*8+:8] = 8'hFF;
+          end
+        end
+      end
+      3: s = '0;
+      default: begin
+        for (int i = 0; i < AXI_STRB_W / 32; i++) begin
+          s[i*32+:32] = $urandom;
+        end
+      end
+    endcase
+    return s;
+  endfunction
+
+  task automatic write_lines(input int line, input int beats, input int strb_kind,
+                             input logic [1:0] want);
+    logic [LINE_W-1:0] data[];
+    logic [AXI_STRB_W-1:0] strb[];
+    logic [1:0] resp;
+    data = new[beats];
+    strb = new[beats];
+    for (int i = 0; i < beats; i++) begin
+      data[i] = rand_line();
+      strb[i] = rand_strb(strb_kind);
+    end
+    axi_write(line, beats, data, strb, AXI_SIZE_64B, AXI_BURST_INCR, resp);
+    check(resp == want, $sformatf("write resp %0d expected %0d at line %0d", resp, want, line));
+    for (int i = 0; i < beats; i++) begin
+      if (line + i < TIER_LINES) begin
+        model_write(line + i, data[i], strb[i]);
+      end
+    end
+  endtask
+
+  task automatic read_check(input int line, input int beats);
+    logic [LINE_W-1:0] data[];
+    logic [1:0] resp[];
+    axi_read(line, beats, AXI_SIZE_64B, AXI_BURST_INCR, data, resp);
+    for (int i = 0; i < beats; i++) begin
+      if (line + i >= TIER_LINES) begin
+        check(resp[i] == AXI_RESP_DECERR && data[i] == '0, "read beyond tier gives DECERR");
+      end else begin
+        check(resp[i] == AXI_RESP_OKAY, $sformatf("read resp line %0d", line + i));
+        check(data[i] == image[line+i], $sformatf("read data line %0d", line + i));
+      end
+    end
+  endtask
+
+  task automatic settle(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic wait_idle();
+    int guard;
+    guard = 0;
+    while (!idle && guard < 10000) begin
+      @(negedge clk);
+      guard++;
+    end
+    check(idle, "unit returns to idle");
+  endtask
+
+  task automatic do_reset(input int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) begin
+      @(negedge clk);
+      #1;
+      check(!row_ready && !awready && !wready && !arready && !rb_valid && !bvalid && !rvalid,
+            "no handshake signal in reset");
+      check(idle, "idle in reset");
+    end
+    row_q.delete();
+    exp_q.delete();
+    row_valid = 1'b0;
+    awvalid   = 1'b0;
+    wvalid    = 1'b0;
+    arvalid   = 1'b0;
+    bready    = 1'b0;
+    rready    = 1'b0;
+    // release just after a rising edge, so the next falling edge lies in the
+    // first cycle out of reset
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+  endtask
+
+  // tests
+  task automatic test_load_full();
+    $display("load: full-strobe bursts");
+    for (int l = 0; l < LOADED; l += 16) begin
+      write_lines(l, 16, 0, AXI_RESP_OKAY);
+    end
+    read_check(0, 64);
+    read_check(100, 37);
+    rready_pct = 40;
+    read_check(200, 100);
+    rready_pct = 100;
+  endtask
+
+  task automatic test_load_partial();
+    $display("load: word and byte strobes");
+    wvalid_pct = 70;
+    for (int i = 0; i < 20; i++) begin
+      int l;
+      l = $urandom_range(0, LOADED - 8);
+      write_lines(l, $urandom_range(1, 8), $urandom_range(1, 2), AXI_RESP_OKAY);
+    end
+    wvalid_pct = 100;
+    write_lines(40, 3, 3, AXI_RESP_OKAY);
+    read_check(0, 256);
+    read_check(256, 256);
+    check(corr_events == 0 && uncorr_events == 0, "no ecc events on clean data");
+  endtask
+
+  task automatic test_rows(input int count, input int ready_pct);
+    $display("rows: %0d random rows, ready %0d%%", count, ready_pct);
+    rb_ready_pct = ready_pct;
+    for (int i = 0; i < count; i++) begin
+      int lines;
+      lines = $urandom_range(1, 16);
+      send_row($urandom_range(0, LOADED - lines), lines);
+    end
+    wait_rows_done();
+    rb_ready_pct = 100;
+  endtask
+
+  task automatic test_row_throughput();
+    int start;
+    int cycles;
+    $display("rows: streaming rate");
+    for (int i = 0; i < 64; i++) begin
+      send_row((i * 4) % (LOADED - 4), 4);
+    end
+    start  = beats_seen;
+    cycles = 0;
+    while (exp_q.size() != 0 || row_q.size() != 0 || row_valid) begin
+      @(negedge clk);
+      cycles++;
+    end
+    $display("  sequential rows: 128 beats in %0d cycles", cycles);
+    check(beats_seen - start == 128 && cycles < 128 + 40, "one beat per cycle on sequential rows");
+
+    // random lines collide in the banks; the window keeps most cycles busy
+    for (int i = 0; i < 256; i++) begin
+      send_row($urandom_range(0, LOADED - 4), 4);
+    end
+    start  = beats_seen;
+    cycles = 0;
+    while (exp_q.size() != 0 || row_q.size() != 0 || row_valid) begin
+      @(negedge clk);
+      cycles++;
+    end
+    $display("  random rows: 512 beats in %0d cycles", cycles);
+    check(beats_seen - start == 512 && cycles < 512 * 3 / 2,
+          "random rows above 2/3 beat per cycle");
+  endtask
+
+  task automatic test_single_bit();
+    logic [CODE_LINE_W-1:0] clean;
+    logic [CODE_LINE_W-1:0] after;
+    int corr0;
+    $display("ecc: single-bit errors corrected and scrubbed");
+    for (int i = 0; i < 24; i++) begin
+      int l;
+      int w;
+      l = $urandom_range(0, LOADED - 1);
+      w = $urandom_range(0, 7);
+      settle(4);
+      raw_read(l, clean);
+      inject(l, w, $urandom_range(0, 71), -1);
+      corr0 = corr_events;
+      send_row(l, 1);
+      wait_rows_done();
+      settle(20);
+      check(corr_events == corr0 + 1, "one corrected-error event");
+      check(last_corr_addr == l, "corrected-error address");
+      raw_read(l, after);
+      check(after == clean, $sformatf("scrub restored line %0d", l));
+    end
+  endtask
+
+  task automatic test_double_bit();
+    int uncorr0;
+    $display("ecc: double-bit errors poison the beat");
+    for (int i = 0; i < 12; i++) begin
+      int l;
+      int a;
+      int b;
+      l = $urandom_range(0, LOADED - 1);
+      a = $urandom_range(0, 71);
+      do begin
+        b = $urandom_range(0, 71);
+      end while (b == a);
+      settle(4);
+      inject(l, $urandom_range(0, 7), a, b);
+      uncorr_lines[l] = 1'b1;
+      uncorr0 = uncorr_events;
+      send_row(l, 1);
+      wait_rows_done();
+      settle(10);
+      check(uncorr_events == uncorr0 + 1, "one uncorrectable-error event");
+      // a row that reaches the line as its high half
+      if (l > 0) begin
+        send_row(l - 1, 2);
+        wait_rows_done();
+      end
+      restore(l);
+    end
+  endtask
+
+  // rewrite a line through the load port so it is clean again
+  task automatic restore(input int l);
+    logic [LINE_W-1:0] data[];
+    logic [AXI_STRB_W-1:0] strb[];
+    logic [1:0] resp;
+    data    = new[1];
+    strb    = new[1];
+    data[0] = rand_line();
+    strb[0] = '1;
+    axi_write(l, 1, data, strb, AXI_SIZE_64B, AXI_BURST_INCR, resp);
+    check(resp == AXI_RESP_OKAY, "restore write");
+    image[l] = data[0];
+    uncorr_lines.delete(l);
+  endtask
+
+  task automatic test_mixed_raw_writeback();
+    logic [CODE_LINE_W-1:0] clean;
+    logic [CODE_LINE_W-1:0] injected;
+    logic [CODE_LINE_W-1:0] after;
+    int l;
+    $display("ecc: single in word 0 and double in word 3");
+    l = 77;
+    settle(4);
+    raw_read(l, clean);
+    inject(l, 0, 5, -1);
+    inject(l, 3, 10, 40);
+    raw_read(l, injected);
+    uncorr_lines[l] = 1'b1;
+    send_row(l, 1);
+    wait_rows_done();
+    settle(20);
+    raw_read(l, after);
+    check(after[0+:72] == clean[0+:72], "word 0 scrubbed to its clean code");
+    check(after[3*72+:72] == injected[3*72+:72], "word 3 written back raw");
+    check(after == (injected ^ (CODE_LINE_W'(1) << 5)), "only word 0 changed by the scrub");
+    send_row(l, 1);
+    wait_rows_done();
+    restore(l);
+  endtask
+
+  task automatic test_stale_scrub();
+    logic [LINE_W-1:0] data[];
+    logic [AXI_STRB_W-1:0] strb[];
+    logic [LINE_W-1:0] rd[];
+    logic [1:0] rresp_q[];
+    logic [1:0] resp;
+    logic [LINE_W-1:0] old;
+    int l;
+    int corr0;
+    $display("ecc: load read with a single-bit error, then a write of the line");
+    // the write trails the read by 0 to 7 cycles, so the cancel meets the scrub
+    // in each place between its read and the bank
+    for (int i = 0; i < 16; i++) begin
+      l = 300 + 3 * i;
+      settle(4);
+      inject(l, i % 8, 17 + i, -1);
+      data    = new[1];
+      strb    = new[1];
+      data[0] = rand_line();
+      strb[0] = i % 2 == 0 ? '1 : rand_strb(2);
+      old     = image[l];
+      fork
+        axi_read(l, 1, AXI_SIZE_64B, AXI_BURST_INCR, rd, rresp_q);
+        begin
+          settle(i / 2);
+          axi_write(l, 1, data, strb, AXI_SIZE_64B, AXI_BURST_INCR, resp);
+        end
+      join
+      check(rresp_q[0] == AXI_RESP_OKAY && rd[0] == old, "read of the corrupted line is corrected");
+      model_write(l, data[0], strb[0]);
+      check(resp == AXI_RESP_OKAY, "write response");
+      settle(30);
+      corr0 = corr_events;
+      read_check(l, 1);
+      settle(10);
+      check(corr_events == corr0, "line clean after the write");
+    end
+  endtask
+
+  // a load read of the line lands between the read and the write of a
+  // read-modify-write; its scrub must not outlive the write
+  task automatic test_stale_scrub_rmw();
+    logic [LINE_W-1:0] data[];
+    logic [AXI_STRB_W-1:0] strb[];
+    logic [LINE_W-1:0] rd[];
+    logic [1:0] rresp_q[];
+    logic [1:0] resp;
+    int l;
+    $display("ecc: load read inside a read-modify-write of the same line");
+    for (int i = 0; i < 16; i++) begin
+      l = 340 + 2 * i;
+      settle(4);
+      inject(l, i % 8, 30 + i, -1);
+      data    = new[1];
+      strb    = new[1];
+      data[0] = rand_line();
+      strb[0] = rand_strb(2);
+      fork
+        axi_write(l, 1, data, strb, AXI_SIZE_64B, AXI_BURST_INCR, resp);
+        begin
+          settle(i / 2);
+          axi_read(l, 1, AXI_SIZE_64B, AXI_BURST_INCR, rd, rresp_q);
+        end
+      join
+      check(resp == AXI_RESP_OKAY && rresp_q[0] == AXI_RESP_OKAY, "responses");
+      model_write(l, data[0], strb[0]);
+      settle(30);
+      read_check(l, 1);
+    end
+  endtask
+
+  // a read burst over corrupted lines fills the scrub queue while the load port
+  // keeps the bank slot busy; a write then lands on a line queued behind others
+  task automatic test_stale_scrub_queue();
+    logic [LINE_W-1:0] data[];
+    logic [AXI_STRB_W-1:0] strb[];
+    logic [LINE_W-1:0] rd[];
+    logic [1:0] rresp_q[];
+    logic [1:0] resp;
+    int base;
+    int target;
+    $display("ecc: write to a line whose scrub waits in the queue");
+    base = 416;
+    for (int i = 0; i < 24; i++) begin
+      settle(4);
+      for (int k = 0; k < 16; k++) begin
+        inject(base + k, (k + i) % 8, (5 * k + i) % 72, -1);
+      end
+      target  = base + 2 + (i % 6);
+      data    = new[1];
+      strb    = new[1];
+      data[0] = rand_line();
+      strb[0] = '1;
+      fork
+        axi_read(base, 16, AXI_SIZE_64B, AXI_BURST_INCR, rd, rresp_q);
+        begin
+          settle(4 + i);
+          axi_write(target, 1, data, strb, AXI_SIZE_64B, AXI_BURST_INCR, resp);
+        end
+      join
+      check(resp == AXI_RESP_OKAY, "write response");
+      model_write(target, data[0], strb[0]);
+      settle(40);
+      read_check(target, 1);
+      write_lines(base, 16, 0, AXI_RESP_OKAY);
+    end
+  endtask
+
+  task automatic test_partial_on_uncorr();
+    logic [CODE_LINE_W-1:0] injected;
+    logic [CODE_LINE_W-1:0] after;
+    logic [LINE_W-1:0] data[];
+    logic [AXI_STRB_W-1:0] strb[];
+    logic [LINE_W-1:0] rd[];
+    logic [1:0] rresp_q[];
+    logic [1:0] resp;
+    int l;
+    $display("ecc: partial writes to a line with an uncorrectable word");
+    l = 150;
+    settle(4);
+    inject(l, 2, 3, 60);
+    raw_read(l, injected);
+    data = new[1];
+    strb = new[1];
+
+    // strobes away from the bad word: accepted, bad word stays raw
+    data[0] = rand_line();
+    strb[0] = 64'h0000_00FF_0000_FF00;
+    axi_write(l, 1, data, strb, AXI_SIZE_64B, AXI_BURST_INCR, resp);
+    check(resp == AXI_RESP_OKAY, "partial write beside an uncorrectable word");
+    model_write(l, data[0], strb[0]);
+    raw_read(l, after);
+    check(after[2*72+:72] == injected[2*72+:72], "uncorrectable word kept raw");
+
+    // one byte of the bad word: not applied, reported
+    data[0] = rand_line();
+    strb[0] = 64'h0000_0000_0001_0000;
+    axi_write(l, 1, data, strb, AXI_SIZE_64B, AXI_BURST_INCR, resp);
+    check(resp == AXI_RESP_SLVERR, "partial write into an uncorrectable word is refused");
+    raw_read(l, after);
+    check(after[2*72+:72] == injected[2*72+:72], "uncorrectable word still raw");
+    axi_read(l, 1, AXI_SIZE_64B, AXI_BURST_INCR, rd, rresp_q);
+    check(rresp_q[0] == AXI_RESP_SLVERR, "read reports the uncorrectable word");
+    for (int w = 0; w < 8; w++) begin
+      if (w != 2) begin
+        check(rd[0][w*64+:64] == image[l][w*64+:64], "other words intact");
+      end
+    end
+    uncorr_lines[l] = 1'b1;
+    send_row(l, 1);
+    wait_rows_done();
+
+    // the whole bad word overwritten: clean again
+    data[0] = rand_line();
+    strb[0] = 64'h0000_0000_00FF_0000;
+    axi_write(l, 1, data, strb, AXI_SIZE_64B, AXI_BURST_INCR, resp);
+    check(resp == AXI_RESP_OKAY, "full overwrite of the bad word");
+    model_write(l, data[0], strb[0]);
+    uncorr_lines.delete(l);
+    read_check(l, 1);
+    send_row(l, 1);
+    wait_rows_done();
+  endtask
+
+  task automatic test_errors();
+    logic [LINE_W-1:0] data[];
+    logic [AXI_STRB_W-1:0] strb[];
+    logic [LINE_W-1:0] rd[];
+    logic [1:0] rresp_q[];
+    logic [1:0] resp;
+    logic [LINE_W-1:0] keep;
+    $display("load: error responses");
+    data    = new[2];
+    strb    = new[2];
+    data[0] = rand_line();
+    data[1] = rand_line();
+    strb[0] = '1;
+    strb[1] = '1;
+    keep    = image[10];
+    axi_write(10, 2, data, strb, 3'd5, AXI_BURST_INCR, resp);
+    check(resp == AXI_RESP_SLVERR, "write with size 5 gets SLVERR");
+    axi_write(10, 2, data, strb, AXI_SIZE_64B, 2'b10, resp);
+    check(resp == AXI_RESP_SLVERR, "wrap write gets SLVERR");
+    axi_write(10, 2, data, strb, AXI_SIZE_64B, 2'b00, resp);
+    check(resp == AXI_RESP_SLVERR, "fixed write gets SLVERR");
+    check(image[10] == keep, "image unchanged");
+    read_check(10, 2);
+    axi_read(10, 3, 3'd4, AXI_BURST_INCR, rd, rresp_q);
+    for (int i = 0; i < 3; i++) begin
+      check(rresp_q[i] == AXI_RESP_SLVERR && rd[i] == '0, "read with size 4 gets SLVERR");
+    end
+    axi_read(10, 2, AXI_SIZE_64B, 2'b00, rd, rresp_q);
+    check(rresp_q[0] == AXI_RESP_SLVERR && rresp_q[1] == AXI_RESP_SLVERR, "fixed read gets SLVERR");
+
+    // beyond the tier
+    write_lines(TIER_LINES + 5, 2, 0, AXI_RESP_DECERR);
+    read_check(TIER_LINES + 5, 2);
+    write_lines(TIER_LINES - 2, 4, 0, AXI_RESP_DECERR);
+    read_check(TIER_LINES - 2, 4);
+  endtask
+
+  task automatic test_mixed_traffic();
+    $display("mixed: rows with loads to other lines and backpressure");
+    rb_ready_pct = 60;
+    rready_pct   = 70;
+    for (int i = 0; i < 300; i++) begin
+      int lines;
+      lines = $urandom_range(1, 16);
+      send_row($urandom_range(0, 255 - lines), lines);
+    end
+    // single-bit errors in the rows' lines raise scrubs while the load port is busy
+    fork
+      wait_rows_done();
+      begin
+        for (int i = 0; i < 12; i++) begin
+          write_lines($urandom_range(256, LOADED - 16), $urandom_range(1, 16), $urandom_range(0, 2),
+                      AXI_RESP_OKAY);
+          read_check($urandom_range(256, LOADED - 16), $urandom_range(1, 16));
+        end
+      end
+      begin
+        // each line at most once, so no word collects a second error before its scrub
+        bit hit[int];
+        for (int i = 0; i < 40; i++) begin
+          int l;
+          settle($urandom_range(5, 30));
+          do begin
+            l = $urandom_range(0, 255);
+          end while (hit.exists(
+              l
+          ));
+          hit[l] = 1'b1;
+          inject(l, $urandom_range(0, 7), $urandom_range(0, 71), -1);
+        end
+      end
+    join
+    check(corr_events > 0, "corrected errors seen under traffic");
+    rb_ready_pct = 100;
+    rready_pct   = 100;
+    read_check(256, 256);
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    logic [LINE_W-1:0] rd[];
+    logic [1:0] rresp_q[];
+    $display("reset: mid-traffic, then access in the first cycle");
+    rb_ready_pct = 50;
+    for (int i = 0; i < 40; i++) begin
+      send_row($urandom_range(0, LOADED - 16), $urandom_range(1, 16));
+    end
+    settle(25);
+    fork
+      begin
+        fork
+          axi_read(20, 16, AXI_SIZE_64B, AXI_BURST_INCR, rd, rresp_q);
+          write_lines(400, 16, 2, AXI_RESP_OKAY);
+        join_none
+        settle(12);
+        disable fork;
+      end
+    join
+    do_reset(3);
+    rb_ready_pct = 100;
+
+    // first cycle after reset: a row, a read and a write offered at once
+    send_row(33, 5);
+    fork
+      read_check(40, 4);
+      write_lines(400, 16, 0, AXI_RESP_OKAY);
+      wait_rows_done();
+    join
+    read_check(400, 16);
+    wait_idle();
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    rst_n   = 1'b0;
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    bready  = 1'b0;
+    arvalid = 1'b0;
+    rready  = 1'b0;
+    awid    = '0;
+    awaddr  = '0;
+    awlen   = '0;
+    awsize  = '0;
+    awburst = '0;
+    wdata   = '0;
+    wstrb   = '0;
+    wlast   = 1'b0;
+    arid    = '0;
+    araddr  = '0;
+    arlen   = '0;
+    arsize  = '0;
+    arburst = '0;
+    bd_poke = 1'b0;
+    bd_bank = 0;
+    bd_word = 0;
+    do_reset(4);
+
+    test_load_full();
+    test_load_partial();
+    test_rows(400, 100);
+    test_rows(400, 35);
+    test_row_throughput();
+    test_single_bit();
+    test_double_bit();
+    test_mixed_raw_writeback();
+    test_stale_scrub();
+    test_stale_scrub_rmw();
+    test_stale_scrub_queue();
+    test_partial_on_uncorr();
+    test_errors();
+    test_mixed_traffic();
+    wait_idle();
+    test_reset_mid_traffic();
+    test_rows(100, 80);
+    wait_idle();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "on-chip tier testbench failed");
+    end
+    $finish;
+  end
+
+  initial begin
+    #(TIMEOUT * 10);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "timeout");
+  end
+
+endmodule

@@ -1,0 +1,73 @@
+module msm_secded_dec #(
+    localparam int DATA_W  = 64,
+    localparam int CHECK_W = 8,
+    localparam int CODE_W  = DATA_W + CHECK_W
+) (
+    input  logic              i_clk,
+    input  logic [CODE_W-1:0] i_code,
+    output logic [CODE_W-1:0] o_code,
+    output logic              o_corr,
+    output logic              o_uncorr
+);
+
+  // column c of the check matrix, the same order as msm_secded_enc
+  function automatic logic [DATA_W-1:0][CHECK_W-1:0] h_cols();
+    logic [DATA_W-1:0][CHECK_W-1:0] cols;
+    int col;
+    cols = '0;
+    col  = 0;
+    for (int weight = 3; weight <= 5; weight += 2) begin
+      for (int value = 0; value < 2 ** CHECK_W; value++) begin
+        if ($countones(value) == weight && col < DATA_W) begin
+          cols[col] = CHECK_W'(value);
+          col++;
+        end
+      end
+    end
+    return cols;
+  endfunction
+
+  localparam logic [DATA_W-1:0][CHECK_W-1:0] H_COLS = h_cols();
+
+  logic [CHECK_W-1:0] recomputed;
+  logic [ CODE_W-1:0] code_r;
+  logic [CHECK_W-1:0] syndrome_r;
+  logic [ CODE_W-1:0] flip;
+  logic               matched;
+
+  // syndrome stage
+  msm_secded_enc u_enc (
+      .i_data (i_code[DATA_W-1:0]),
+      .o_check(recomputed)
+  );
+
+  always_ff @(posedge i_clk) begin
+    code_r     <= i_code;
+    syndrome_r <= recomputed ^ i_code[CODE_W-1:DATA_W];
+  end
+
+  // correct stage
+  always_comb begin
+    for (int c = 0; c < DATA_W; c++) begin
+      flip[c] = syndrome_r == H_COLS[c];
+    end
+    for (int r = 0; r < CHECK_W; r++) begin
+      flip[DATA_W+r] = syndrome_r == CHECK_W'(1 << r);
+    end
+  end
+
+  // every column has odd weight, so a match also means an odd syndrome
+  assign matched = |flip;
+
+  always_ff @(posedge i_clk) begin
+    o_code   <= code_r ^ flip;
+    o_corr   <= matched;
+    o_uncorr <= syndrome_r != '0 && !matched;
+  end
+
+`ifndef SYNTHESIS
+  a_one_flip :
+  assert property (@(posedge i_clk) $onehot0(flip));
+`endif
+
+endmodule

@@ -1,0 +1,47 @@
+rtl/msm_pkg.sv
+rtl/common/msm_skid.sv
+rtl/common/msm_fifo.sv
+rtl/common/msm_ram_sp.sv
+rtl/common/msm_ram_1r1w.sv
+rtl/msm_fp32_add.sv
+rtl/msm_fp32_mul.sv
+rtl/msm_fp_unpack.sv
+rtl/msm_regs.sv
+rtl/msm_placement.sv
+rtl/msm_status.sv
+rtl/msm_row_locate.sv
+rtl/msm_fe_fetch.sv
+rtl/msm_fe_job.sv
+rtl/msm_fe_offs.sv
+rtl/msm_fe_bag.sv
+rtl/msm_fe_elem.sv
+rtl/msm_fe_classify.sv
+rtl/msm_fe_dispatch.sv
+rtl/msm_frontend.sv
+rtl/msm_sched_hist.sv
+rtl/msm_sched.sv
+rtl/msm_rde_port.sv
+rtl/msm_rde.sv
+rtl/msm_reducer_accum.sv
+rtl/msm_reducer_combine.sv
+rtl/msm_reducer.sv
+rtl/msm_recip_rom.sv
+rtl/msm_merger_add.sv
+rtl/msm_merger_release.sv
+rtl/msm_merger.sv
+rtl/msm_output.sv
+rtl/msm_landing_span.sv
+rtl/msm_landing_issue.sv
+rtl/msm_landing_slots.sv
+rtl/msm_landing_write.sv
+rtl/msm_landing_read.sv
+rtl/msm_landing.sv
+rtl/msm_secded_enc.sv
+rtl/msm_secded_dec.sv
+rtl/msm_onchip_enc.sv
+rtl/msm_onchip_dec.sv
+rtl/msm_onchip_rows.sv
+rtl/msm_onchip_load.sv
+rtl/msm_onchip_scrub.sv
+rtl/msm_onchip.sv
+rtl/msm_top.sv
