@@ -1,0 +1,597 @@
+module msm_top
+  import msm_pkg::*;
+#(
+  parameter int NUM_BANKS = 16,
+  parameter int LANDING_BYTES = 65536
+) (
+  input  logic                   i_clk,
+  input  logic                   i_rst_n,
+
+  // registers
+  input  logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
+  input  logic                   s_axil_awvalid,
+  output logic                   s_axil_awready,
+  input  logic [AXIL_DATA_W-1:0] s_axil_wdata,
+  input  logic [3:0]             s_axil_wstrb,
+  input  logic                   s_axil_wvalid,
+  output logic                   s_axil_wready,
+  output logic [1:0]             s_axil_bresp,
+  output logic                   s_axil_bvalid,
+  input  logic                   s_axil_bready,
+  input  logic [AXIL_ADDR_W-1:0] s_axil_araddr,
+  input  logic                   s_axil_arvalid,
+  output logic                   s_axil_arready,
+  output logic [AXIL_DATA_W-1:0] s_axil_rdata,
+  output logic [1:0]             s_axil_rresp,
+  output logic                   s_axil_rvalid,
+  input  logic                   s_axil_rready,
+
+  // host memory
+  output logic [HOST_ID_W-1:0]   m_axi_host_arid,
+  output logic [ADDR_W-1:0]      m_axi_host_araddr,
+  output logic [7:0]             m_axi_host_arlen,
+  output logic [2:0]             m_axi_host_arsize,
+  output logic [1:0]             m_axi_host_arburst,
+  output logic                   m_axi_host_arvalid,
+  input  logic                   m_axi_host_arready,
+  input  logic [HOST_ID_W-1:0]   m_axi_host_rid,
+  input  logic [AXI_DATA_W-1:0]  m_axi_host_rdata,
+  input  logic [1:0]             m_axi_host_rresp,
+  input  logic                   m_axi_host_rlast,
+  input  logic                   m_axi_host_rvalid,
+  output logic                   m_axi_host_rready,
+  output logic [HOST_ID_W-1:0]   m_axi_host_awid,
+  output logic [ADDR_W-1:0]      m_axi_host_awaddr,
+  output logic [7:0]             m_axi_host_awlen,
+  output logic [2:0]             m_axi_host_awsize,
+  output logic [1:0]             m_axi_host_awburst,
+  output logic                   m_axi_host_awvalid,
+  input  logic                   m_axi_host_awready,
+  output logic [AXI_DATA_W-1:0]  m_axi_host_wdata,
+  output logic [AXI_STRB_W-1:0]  m_axi_host_wstrb,
+  output logic                   m_axi_host_wlast,
+  output logic                   m_axi_host_wvalid,
+  input  logic                   m_axi_host_wready,
+  input  logic [HOST_ID_W-1:0]   m_axi_host_bid,
+  input  logic [1:0]             m_axi_host_bresp,
+  input  logic                   m_axi_host_bvalid,
+  output logic                   m_axi_host_bready,
+
+  // off-chip tables, port 0
+  output logic [TBL_ID_W-1:0]    m_axi_tbl0_arid,
+  output logic [ADDR_W-1:0]      m_axi_tbl0_araddr,
+  output logic [7:0]             m_axi_tbl0_arlen,
+  output logic [2:0]             m_axi_tbl0_arsize,
+  output logic [1:0]             m_axi_tbl0_arburst,
+  output logic                   m_axi_tbl0_arvalid,
+  input  logic                   m_axi_tbl0_arready,
+  input  logic [TBL_ID_W-1:0]    m_axi_tbl0_rid,
+  input  logic [AXI_DATA_W-1:0]  m_axi_tbl0_rdata,
+  input  logic [1:0]             m_axi_tbl0_rresp,
+  input  logic                   m_axi_tbl0_rlast,
+  input  logic                   m_axi_tbl0_rvalid,
+  output logic                   m_axi_tbl0_rready,
+
+  // off-chip tables, port 1
+  output logic [TBL_ID_W-1:0]    m_axi_tbl1_arid,
+  output logic [ADDR_W-1:0]      m_axi_tbl1_araddr,
+  output logic [7:0]             m_axi_tbl1_arlen,
+  output logic [2:0]             m_axi_tbl1_arsize,
+  output logic [1:0]             m_axi_tbl1_arburst,
+  output logic                   m_axi_tbl1_arvalid,
+  input  logic                   m_axi_tbl1_arready,
+  input  logic [TBL_ID_W-1:0]    m_axi_tbl1_rid,
+  input  logic [AXI_DATA_W-1:0]  m_axi_tbl1_rdata,
+  input  logic [1:0]             m_axi_tbl1_rresp,
+  input  logic                   m_axi_tbl1_rlast,
+  input  logic                   m_axi_tbl1_rvalid,
+  output logic                   m_axi_tbl1_rready,
+
+  // on-chip tier load
+  input  logic [LOAD_ID_W-1:0]   s_axi_load_awid,
+  input  logic [LOAD_ADDR_W-1:0] s_axi_load_awaddr,
+  input  logic [7:0]             s_axi_load_awlen,
+  input  logic [2:0]             s_axi_load_awsize,
+  input  logic [1:0]             s_axi_load_awburst,
+  input  logic                   s_axi_load_awvalid,
+  output logic                   s_axi_load_awready,
+  input  logic [AXI_DATA_W-1:0]  s_axi_load_wdata,
+  input  logic [AXI_STRB_W-1:0]  s_axi_load_wstrb,
+  input  logic                   s_axi_load_wlast,
+  input  logic                   s_axi_load_wvalid,
+  output logic                   s_axi_load_wready,
+  output logic [LOAD_ID_W-1:0]   s_axi_load_bid,
+  output logic [1:0]             s_axi_load_bresp,
+  output logic                   s_axi_load_bvalid,
+  input  logic                   s_axi_load_bready,
+  input  logic [LOAD_ID_W-1:0]   s_axi_load_arid,
+  input  logic [LOAD_ADDR_W-1:0] s_axi_load_araddr,
+  input  logic [7:0]             s_axi_load_arlen,
+  input  logic [2:0]             s_axi_load_arsize,
+  input  logic [1:0]             s_axi_load_arburst,
+  input  logic                   s_axi_load_arvalid,
+  output logic                   s_axi_load_arready,
+  output logic [LOAD_ID_W-1:0]   s_axi_load_rid,
+  output logic [AXI_DATA_W-1:0]  s_axi_load_rdata,
+  output logic [1:0]             s_axi_load_rresp,
+  output logic                   s_axi_load_rlast,
+  output logic                   s_axi_load_rvalid,
+  input  logic                   s_axi_load_rready,
+
+  // pooled vectors
+  output logic [AXI_DATA_W-1:0]  m_axis_out_tdata,
+  output logic [AXI_STRB_W-1:0]  m_axis_out_tkeep,
+  output logic                   m_axis_out_tlast,
+  output logic [TUSER_W-1:0]     m_axis_out_tuser,
+  output logic                   m_axis_out_tvalid,
+  input  logic                   m_axis_out_tready,
+
+  output logic                   o_irq
+);
+
+  localparam int TIER_LINES = NUM_BANKS * BANK_WORDS;
+
+  // configuration and jobs
+  cfg_t      cfg;
+  logic      job_valid;
+  logic      job_ready;
+  job_desc_t job;
+  logic      done_valid;
+  err_t      done_err;
+  logic      done_irq;
+
+  // placement map
+  logic      map_cmd_valid;
+  logic      map_cmd_ready;
+  map_cmd_t  map_cmd;
+  logic      map_rsp_valid;
+  map_meta_t map_rsp_meta;
+  map_word_t map_rsp_word;
+  logic      pl_req_valid;
+  logic      pl_req_ready;
+  logic      pl_req_copy;
+  logic [TABLE_W-1:0] pl_req_table;
+  logic      pl_rsp_valid;
+  map_meta_t pl_rsp_meta;
+  map_word_t pl_rsp_word;
+
+  // front end outputs
+  logic      off_row_valid;
+  logic      off_row_ready;
+  row_t      off_row;
+  logic      on_row_valid;
+  logic      on_row_ready;
+  row_t      on_row;
+  logic      close_valid;
+  logic      close_ready;
+  close_t    close_rec;
+  logic      jout_valid;
+  logic      jout_ready;
+  job_out_t  jout;
+  logic      slot_free;
+
+  // off-chip path
+  logic      iss_valid;
+  logic      iss_ready;
+  iss_t      iss;
+  cred_t     lnd_cred;
+  logic [TBL_PORTS-1:0] rde_id_ret;
+  logic [9:0] rde_latency;
+  logic      rd_valid;
+  logic      rd_ready;
+  rd_req_t   rd_req;
+  logic [TBL_PORTS-1:0] lbeat_valid;
+  logic [TBL_PORTS-1:0] lbeat_ready;
+  lbeat_t    lbeat [TBL_PORTS];
+
+  // reducers and merger
+  logic      off_rb_valid;
+  logic      off_rb_ready;
+  rbeat_t    off_rb;
+  logic      on_rb_valid;
+  logic      on_rb_ready;
+  rbeat_t    on_rb;
+  logic      off_pb_valid;
+  logic      off_pb_ready;
+  pbeat_t    off_pb;
+  logic      on_pb_valid;
+  logic      on_pb_ready;
+  pbeat_t    on_pb;
+  logic      vb_valid;
+  logic      vb_ready;
+  vbeat_t    vb;
+
+  // status
+  sreg_req_t sreg_req;
+  sreg_rsp_t sreg_rsp;
+  stat_ev_t  ev;
+  logic      ecc_corr;
+  logic      ecc_uncorr;
+  logic [LINE_ADDR_W-1:0] ecc_addr;
+  logic      off_wait;
+  logic      merge_hit;
+  logic      on_busy;
+  logic      on_stall;
+  logic      off_busy;
+  logic      off_stall;
+  logic      bag_done;
+  logic      fe_log_valid;
+  errlog_t   fe_log;
+  logic      mg_log_valid;
+  errlog_t   mg_log;
+  logic      out_log_valid;
+  errlog_t   out_log;
+  logic      units_idle;
+  logic      fe_idle;
+  logic      sched_idle;
+  logic      landing_idle;
+  logic      rde_idle;
+  logic      onchip_idle;
+  logic      on_red_idle;
+  logic      off_red_idle;
+  logic      merger_idle;
+  logic      output_idle;
+
+  msm_regs #(
+    .LANDING_BYTES (LANDING_BYTES)
+  ) u_regs (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .s_axil_awaddr   (s_axil_awaddr),
+    .s_axil_awvalid  (s_axil_awvalid),
+    .s_axil_awready  (s_axil_awready),
+    .s_axil_wdata    (s_axil_wdata),
+    .s_axil_wstrb    (s_axil_wstrb),
+    .s_axil_wvalid   (s_axil_wvalid),
+    .s_axil_wready   (s_axil_wready),
+    .s_axil_bresp    (s_axil_bresp),
+    .s_axil_bvalid   (s_axil_bvalid),
+    .s_axil_bready   (s_axil_bready),
+    .s_axil_araddr   (s_axil_araddr),
+    .s_axil_arvalid  (s_axil_arvalid),
+    .s_axil_arready  (s_axil_arready),
+    .s_axil_rdata    (s_axil_rdata),
+    .s_axil_rresp    (s_axil_rresp),
+    .s_axil_rvalid   (s_axil_rvalid),
+    .s_axil_rready   (s_axil_rready),
+    .o_cfg           (cfg),
+    .o_job_valid     (job_valid),
+    .i_job_ready     (job_ready),
+    .o_job           (job),
+    .i_done_valid    (done_valid),
+    .i_done_err      (done_err),
+    .o_map_cmd_valid (map_cmd_valid),
+    .i_map_cmd_ready (map_cmd_ready),
+    .o_map_cmd       (map_cmd),
+    .i_map_rsp_valid (map_rsp_valid),
+    .i_map_rsp_meta  (map_rsp_meta),
+    .i_map_rsp_word  (map_rsp_word),
+    .o_sreg_req      (sreg_req),
+    .i_sreg_rsp      (sreg_rsp),
+    .i_units_idle    (units_idle)
+  );
+
+  msm_placement u_placement (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_cmd_valid     (map_cmd_valid),
+    .o_cmd_ready     (map_cmd_ready),
+    .i_cmd           (map_cmd),
+    .o_rsp_valid     (map_rsp_valid),
+    .o_rsp_meta      (map_rsp_meta),
+    .o_rsp_word      (map_rsp_word),
+    .i_req_valid     (pl_req_valid),
+    .o_req_ready     (pl_req_ready),
+    .i_req_copy      (pl_req_copy),
+    .i_req_table     (pl_req_table),
+    .o_lkp_valid     (pl_rsp_valid),
+    .o_lkp_meta      (pl_rsp_meta),
+    .o_lkp_word      (pl_rsp_word)
+  );
+
+  msm_frontend #(
+    .TIER_LINES (TIER_LINES)
+  ) u_frontend (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_cfg              (cfg),
+    .i_job_valid        (job_valid),
+    .o_job_ready        (job_ready),
+    .i_job              (job),
+    .m_axi_arid         (m_axi_host_arid),
+    .m_axi_araddr       (m_axi_host_araddr),
+    .m_axi_arlen        (m_axi_host_arlen),
+    .m_axi_arsize       (m_axi_host_arsize),
+    .m_axi_arburst      (m_axi_host_arburst),
+    .m_axi_arvalid      (m_axi_host_arvalid),
+    .m_axi_arready      (m_axi_host_arready),
+    .m_axi_rid          (m_axi_host_rid),
+    .m_axi_rdata        (m_axi_host_rdata),
+    .m_axi_rresp        (m_axi_host_rresp),
+    .m_axi_rlast        (m_axi_host_rlast),
+    .m_axi_rvalid       (m_axi_host_rvalid),
+    .m_axi_rready       (m_axi_host_rready),
+    .o_pl_req_valid     (pl_req_valid),
+    .i_pl_req_ready     (pl_req_ready),
+    .o_pl_req_copy      (pl_req_copy),
+    .o_pl_req_table     (pl_req_table),
+    .i_pl_rsp_valid     (pl_rsp_valid),
+    .i_pl_rsp_meta      (pl_rsp_meta),
+    .i_pl_rsp_word      (pl_rsp_word),
+    .o_off_valid        (off_row_valid),
+    .i_off_ready        (off_row_ready),
+    .o_off_row          (off_row),
+    .o_on_valid         (on_row_valid),
+    .i_on_ready         (on_row_ready),
+    .o_on_row           (on_row),
+    .o_close_valid      (close_valid),
+    .i_close_ready      (close_ready),
+    .o_close            (close_rec),
+    .o_jout_valid       (jout_valid),
+    .i_jout_ready       (jout_ready),
+    .o_jout             (jout),
+    .i_slot_free        (slot_free),
+    .o_log_valid        (fe_log_valid),
+    .o_log              (fe_log),
+    .o_idle             (fe_idle)
+  );
+
+  msm_sched #(
+    .LANDING_BYTES (LANDING_BYTES)
+  ) u_sched (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_cfg        (cfg),
+    .i_row_valid  (off_row_valid),
+    .o_row_ready  (off_row_ready),
+    .i_row        (off_row),
+    .o_iss_valid  (iss_valid),
+    .i_iss_ready  (iss_ready),
+    .o_iss        (iss),
+    .i_cred       (lnd_cred),
+    .i_id_ret     (rde_id_ret),
+    .i_latency    (rde_latency),
+    .o_idle       (sched_idle)
+  );
+
+  msm_landing #(
+    .LANDING_BYTES (LANDING_BYTES)
+  ) u_landing (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_cfg         (cfg),
+    .i_iss_valid   (iss_valid),
+    .o_iss_ready   (iss_ready),
+    .i_iss         (iss),
+    .o_rd_valid    (rd_valid),
+    .i_rd_ready    (rd_ready),
+    .o_rd          (rd_req),
+    .i_beat_valid  (lbeat_valid),
+    .o_beat_ready  (lbeat_ready),
+    .i_beat        (lbeat),
+    .o_rb_valid    (off_rb_valid),
+    .i_rb_ready    (off_rb_ready),
+    .o_rb          (off_rb),
+    .o_cred        (lnd_cred),
+    .o_wait        (off_wait),
+    .o_merge       (merge_hit),
+    .o_idle        (landing_idle)
+  );
+
+  msm_rde #(
+    .LANDING_BYTES (LANDING_BYTES)
+  ) u_rde (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_rd_valid     (rd_valid),
+    .o_rd_ready     (rd_ready),
+    .i_rd           (rd_req),
+    .m_axi0_arid    (m_axi_tbl0_arid),
+    .m_axi0_araddr  (m_axi_tbl0_araddr),
+    .m_axi0_arlen   (m_axi_tbl0_arlen),
+    .m_axi0_arsize  (m_axi_tbl0_arsize),
+    .m_axi0_arburst (m_axi_tbl0_arburst),
+    .m_axi0_arvalid (m_axi_tbl0_arvalid),
+    .m_axi0_arready (m_axi_tbl0_arready),
+    .m_axi0_rid     (m_axi_tbl0_rid),
+    .m_axi0_rdata   (m_axi_tbl0_rdata),
+    .m_axi0_rresp   (m_axi_tbl0_rresp),
+    .m_axi0_rlast   (m_axi_tbl0_rlast),
+    .m_axi0_rvalid  (m_axi_tbl0_rvalid),
+    .m_axi0_rready  (m_axi_tbl0_rready),
+    .m_axi1_arid    (m_axi_tbl1_arid),
+    .m_axi1_araddr  (m_axi_tbl1_araddr),
+    .m_axi1_arlen   (m_axi_tbl1_arlen),
+    .m_axi1_arsize  (m_axi_tbl1_arsize),
+    .m_axi1_arburst (m_axi_tbl1_arburst),
+    .m_axi1_arvalid (m_axi_tbl1_arvalid),
+    .m_axi1_arready (m_axi_tbl1_arready),
+    .m_axi1_rid     (m_axi_tbl1_rid),
+    .m_axi1_rdata   (m_axi_tbl1_rdata),
+    .m_axi1_rresp   (m_axi_tbl1_rresp),
+    .m_axi1_rlast   (m_axi_tbl1_rlast),
+    .m_axi1_rvalid  (m_axi_tbl1_rvalid),
+    .m_axi1_rready  (m_axi_tbl1_rready),
+    .o_beat_valid   (lbeat_valid),
+    .i_beat_ready   (lbeat_ready),
+    .o_beat         (lbeat),
+    .o_id_ret       (rde_id_ret),
+    .o_latency      (rde_latency),
+    .o_idle         (rde_idle)
+  );
+
+  msm_onchip #(
+    .NUM_BANKS (NUM_BANKS)
+  ) u_onchip (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_row_valid       (on_row_valid),
+    .o_row_ready       (on_row_ready),
+    .i_row             (on_row),
+    .o_rb_valid        (on_rb_valid),
+    .i_rb_ready        (on_rb_ready),
+    .o_rb              (on_rb),
+    .s_axi_awid        (s_axi_load_awid),
+    .s_axi_awaddr      (s_axi_load_awaddr),
+    .s_axi_awlen       (s_axi_load_awlen),
+    .s_axi_awsize      (s_axi_load_awsize),
+    .s_axi_awburst     (s_axi_load_awburst),
+    .s_axi_awvalid     (s_axi_load_awvalid),
+    .s_axi_awready     (s_axi_load_awready),
+    .s_axi_wdata       (s_axi_load_wdata),
+    .s_axi_wstrb       (s_axi_load_wstrb),
+    .s_axi_wlast       (s_axi_load_wlast),
+    .s_axi_wvalid      (s_axi_load_wvalid),
+    .s_axi_wready      (s_axi_load_wready),
+    .s_axi_bid         (s_axi_load_bid),
+    .s_axi_bresp       (s_axi_load_bresp),
+    .s_axi_bvalid      (s_axi_load_bvalid),
+    .s_axi_bready      (s_axi_load_bready),
+    .s_axi_arid        (s_axi_load_arid),
+    .s_axi_araddr      (s_axi_load_araddr),
+    .s_axi_arlen       (s_axi_load_arlen),
+    .s_axi_arsize      (s_axi_load_arsize),
+    .s_axi_arburst     (s_axi_load_arburst),
+    .s_axi_arvalid     (s_axi_load_arvalid),
+    .s_axi_arready     (s_axi_load_arready),
+    .s_axi_rid         (s_axi_load_rid),
+    .s_axi_rdata       (s_axi_load_rdata),
+    .s_axi_rresp       (s_axi_load_rresp),
+    .s_axi_rlast       (s_axi_load_rlast),
+    .s_axi_rvalid      (s_axi_load_rvalid),
+    .s_axi_rready      (s_axi_load_rready),
+    .o_ecc_corr        (ecc_corr),
+    .o_ecc_uncorr      (ecc_uncorr),
+    .o_ecc_addr        (ecc_addr),
+    .o_idle            (onchip_idle)
+  );
+
+  msm_reducer u_reducer_on (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_rb_valid  (on_rb_valid),
+    .o_rb_ready  (on_rb_ready),
+    .i_rb        (on_rb),
+    .o_pb_valid  (on_pb_valid),
+    .i_pb_ready  (on_pb_ready),
+    .o_pb        (on_pb),
+    .o_busy      (on_busy),
+    .o_stall     (on_stall),
+    .o_idle      (on_red_idle)
+  );
+
+  msm_reducer u_reducer_off (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_rb_valid  (off_rb_valid),
+    .o_rb_ready  (off_rb_ready),
+    .i_rb        (off_rb),
+    .o_pb_valid  (off_pb_valid),
+    .i_pb_ready  (off_pb_ready),
+    .o_pb        (off_pb),
+    .o_busy      (off_busy),
+    .o_stall     (off_stall),
+    .o_idle      (off_red_idle)
+  );
+
+  msm_merger u_merger (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_close_valid   (close_valid),
+    .o_close_ready   (close_ready),
+    .i_close         (close_rec),
+    .i_on_valid      (on_pb_valid),
+    .o_on_ready      (on_pb_ready),
+    .i_on            (on_pb),
+    .i_off_valid     (off_pb_valid),
+    .o_off_ready     (off_pb_ready),
+    .i_off           (off_pb),
+    .o_vb_valid      (vb_valid),
+    .i_vb_ready      (vb_ready),
+    .o_vb            (vb),
+    .o_slot_free     (slot_free),
+    .o_bag_done      (bag_done),
+    .o_log_valid     (mg_log_valid),
+    .o_log           (mg_log),
+    .o_idle          (merger_idle)
+  );
+
+  msm_output u_output (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_jout_valid    (jout_valid),
+    .o_jout_ready    (jout_ready),
+    .i_jout          (jout),
+    .i_vb_valid      (vb_valid),
+    .o_vb_ready      (vb_ready),
+    .i_vb            (vb),
+    .m_axis_tdata    (m_axis_out_tdata),
+    .m_axis_tkeep    (m_axis_out_tkeep),
+    .m_axis_tlast    (m_axis_out_tlast),
+    .m_axis_tuser    (m_axis_out_tuser),
+    .m_axis_tvalid   (m_axis_out_tvalid),
+    .m_axis_tready   (m_axis_out_tready),
+    .m_axi_awid      (m_axi_host_awid),
+    .m_axi_awaddr    (m_axi_host_awaddr),
+    .m_axi_awlen     (m_axi_host_awlen),
+    .m_axi_awsize    (m_axi_host_awsize),
+    .m_axi_awburst   (m_axi_host_awburst),
+    .m_axi_awvalid   (m_axi_host_awvalid),
+    .m_axi_awready   (m_axi_host_awready),
+    .m_axi_wdata     (m_axi_host_wdata),
+    .m_axi_wstrb     (m_axi_host_wstrb),
+    .m_axi_wlast     (m_axi_host_wlast),
+    .m_axi_wvalid    (m_axi_host_wvalid),
+    .m_axi_wready    (m_axi_host_wready),
+    .m_axi_bid       (m_axi_host_bid),
+    .m_axi_bresp     (m_axi_host_bresp),
+    .m_axi_bvalid    (m_axi_host_bvalid),
+    .m_axi_bready    (m_axi_host_bready),
+    .o_done_valid    (done_valid),
+    .o_done_err      (done_err),
+    .o_done_irq      (done_irq),
+    .o_log_valid     (out_log_valid),
+    .o_log           (out_log),
+    .o_idle          (output_idle)
+  );
+
+  // counted events
+  always_comb begin
+    ev = '0;
+    ev.on_busy    = on_busy;
+    ev.on_stall   = on_stall;
+    ev.off_busy   = off_busy;
+    ev.off_stall  = off_stall;
+    ev.off_wait   = off_wait;
+    ev.on_row     = on_row_valid && on_row_ready;
+    ev.off_row    = off_row_valid && off_row_ready;
+    ev.bag_done   = bag_done;
+    ev.merge_hit  = merge_hit;
+    ev.ecc_corr   = ecc_corr;
+    ev.ecc_uncorr = ecc_uncorr;
+    ev.tbl0_beat  = m_axi_tbl0_rvalid && m_axi_tbl0_rready;
+    ev.tbl1_beat  = m_axi_tbl1_rvalid && m_axi_tbl1_rready;
+    ev.out_stall  = m_axis_out_tvalid && !m_axis_out_tready;
+  end
+
+  msm_status u_status (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_sreg_req     (sreg_req),
+    .o_sreg_rsp     (sreg_rsp),
+    .i_ev           (ev),
+    .i_ecc_addr     (ecc_addr),
+    .i_fe_log_valid (fe_log_valid),
+    .i_fe_log       (fe_log),
+    .i_mg_log_valid (mg_log_valid),
+    .i_mg_log       (mg_log),
+    .i_out_log_valid(out_log_valid),
+    .i_out_log      (out_log),
+    .i_job_irq      (done_irq),
+    .o_irq          (o_irq)
+  );
+
+  assign units_idle = fe_idle && sched_idle && landing_idle && rde_idle && onchip_idle
+                   && on_red_idle && off_red_idle && merger_idle && output_idle;
+
+endmodule
