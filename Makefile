@@ -29,7 +29,7 @@ lint:
 	slang -q --top $(TOP) -f $(RTL_F) -f $(MACROS_F) $(BUILD_FULL)
 	slang -q --top $(TOP) -f $(RTL_F) -f $(MACROS_F) $(BUILD_REDUCED)
 
-test: regs-check fpu-test pool-check-selftest test-landing onchip-test
+test: regs-check fpu-test pool-check-selftest test-landing onchip-test sched-test
 
 regs-check:
 	$(PYTHON) sw/gen_regs.py --check
@@ -39,6 +39,7 @@ clean:
 
 include dv/unit/landing/landing.mk
 include dv/unit/onchip/onchip.mk
+include dv/unit/sched/sched.mk
 include dv/tests/fpu/fpu.mk
 include dv/py/py.mk
 include tools/tools.mk
