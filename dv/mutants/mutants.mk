@@ -1,0 +1,14 @@
+# one-line RTL mutants, each planted in its own copy of the tree under $(BUILD)/mut
+MUTANTS       := $(PYTHON) scripts/mutants.py
+MUT_TIMEOUT   ?= 3600
+MUT_JOBS      ?= 1
+
+.PHONY: mutants mutants-dry
+
+# fails on a survivor that is not waived, and on a mutant that did not build or timed out
+mutants:
+	$(MUTANTS) run --timeout $(MUT_TIMEOUT) --jobs $(MUT_JOBS)
+
+# plants every row and checks its old text, without building or running anything
+mutants-dry:
+	$(MUTANTS) dry

@@ -1,0 +1,495 @@
+#!/usr/bin/env python3
+"""Draw, apply and run the one-line RTL mutants of dv/mutants/mutants.tsv.
+
+draw  picks candidate lines with shuf on a fixed seed and writes the table
+dry   applies every row to its own copy of the tree and checks the old text
+run   applies every row that is in CI and runs its target (--record fills the result column)
+"""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+WAIVERS = ROOT / "dv/mutants/waivers.tsv"
+COPY = ["rtl", "dv", "sw", "scripts", "tools", "syn", "Makefile"]
+COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "target", "ci", "old", "new", "result"]
+SEED = "msm-mutants"
+# the copies build under their own build/, so no make variable of the caller reaches them
+CLEAN_ENV = {key: value for key, value in os.environ.items()
+             if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+MAX_WAIVERS = 2
+
+# unit, file pattern, target, whether the target passes in CI
+UNITS = [
+    ("landing", r"msm_landing\w*", "test-landing", True),
+    ("onchip", r"msm_(onchip|secded)\w*", "onchip-test", True),
+    ("sched", r"msm_sched\w*", "sched-test", True),
+    ("fpu", r"msm_fp32_(add|mul)", "fpu-test", True),
+    ("frontend", r"msm_(frontend|fe_\w+|row_locate)", "dv-test", False),
+    ("regs", r"msm_regs", "dv-test", False),
+    ("placement", r"msm_placement", "dv-test", False),
+    ("status", r"msm_status", "dv-test", False),
+    ("output", r"msm_output", "dv-test", False),
+    ("reducer", r"msm_(reducer\w*|fp_unpack)", "dv-test", False),
+    ("merger", r"msm_merger\w*", "dv-test", False),
+    ("rde", r"msm_rde\w*", "dv-test", False),
+    ("top", r"msm_top", "dv-test", False),
+]
+# the package holds no unit logic and the reciprocal table is generated
+SKIP_FILES = {"msm_pkg.sv", "msm_recip_rom.sv"}
+
+DECL = re.compile(
+    r"(logic|wire|reg|bit|int|integer|byte|localparam|parameter|typedef|genvar|input|output"
+    r"|inout|import|function|endfunction|task|endtask|module|endmodule|struct|enum)\b"
+    r"|\w+_(t|e)\b(\s*\[[^]]*\])*\s+\w+\s*(\[[^]]*\]\s*)*[;,=]"
+)
+STRUCTURE = re.compile(r"(always_ff|always_comb|always_latch|for\s*\(|assert\b|assume\b|cover\b)|\w+\s*:$")
+INSTANCE = re.compile(r"\w+\s+(#\s*\(|u_\w+\s*\()")
+BARE = re.compile(r"(end\s+)?(else\s+)?(begin|end|else|endcase)(\s*:\s*\w+)?|[)}]+;?|default:\s*;")
+LOWER_OPERATOR = re.compile(r" (\+|-|<<|>>|[<>]=?|[=!]=|&&?|\|\|?|\^) ")
+STATEMENT_END = re.compile(r"(;|\bbegin(\s*:\s*\w+)?|\bend(\s*:\s*\w+)?|\belse|\bendcase|\bendgenerate)$")
+CONTROL_WORDS = {
+    "valid", "ready", "vld", "rdy", "state", "fsm", "count", "cnt", "credit", "credits", "cred",
+    "ptr", "head", "tail", "busy", "idle", "done", "last", "first", "full", "empty", "stall",
+    "wait", "en", "enable", "take", "taken", "accept", "fire", "go", "start", "stop", "pending",
+    "free", "live", "used", "hit", "sel", "grant", "req", "ack", "irq", "push", "pop", "we", "re",
+    "level", "blocked", "open", "ids", "seq", "slot", "err", "error", "poison", "flush",
+    "readers", "waiters", "outstanding", "inflight", "hold", "drain", "active", "run", "phase",
+    "wr", "rd", "ce", "final", "step", "clear", "strobe", "issue", "alloc", "retire",
+}
+
+
+def unit_of(name):
+    for unit, pattern, target, in_ci in UNITS:
+        if re.fullmatch(pattern, name):
+            return unit, target, in_ci
+    sys.exit(f"mutants: {name} belongs to no unit")
+
+
+def strip_comment(text):
+    text = re.sub(r"/\*.*?\*/", "", text)
+    return text.split("//")[0].rstrip()
+
+
+def assignment_split(code):
+    """Index just after the first assignment operator outside brackets, or -1."""
+    depth = 0
+    for pos, char in enumerate(code):
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+        elif depth == 0 and char == "=":
+            before = code[pos - 1] if pos else ""
+            after = code[pos + 1] if pos + 1 < len(code) else ""
+            if after == "=" or before in "=!>":
+                continue
+            if before == "<" and pos > 1 and code[pos - 2] == "<":
+                continue
+            return pos + 1
+    return -1
+
+
+def candidates(text):
+    """Yield (line number, code, expression start, kind) for each logic line."""
+    header = guard = continued = excluded = typedef = False
+    lhs = ""
+    for number, raw in enumerate(text.splitlines(), 1):
+        code = strip_comment(raw).strip()
+        if not code:
+            continue
+        if code.startswith("`ifndef SYNTHESIS"):
+            guard = True
+        if guard:
+            guard = not code.startswith("`endif")
+            continue
+        if code.startswith("module "):
+            header = True
+        if header:
+            header = code != ");"
+            continue
+        if code.startswith("typedef") and "{" in code and "}" not in code:
+            typedef = True
+        if typedef:
+            typedef = "}" not in code
+            continue
+        start = not continued
+        continued = not STATEMENT_END.search(code)
+        if start:
+            excluded = bool(DECL.match(code) or STRUCTURE.match(code) or INSTANCE.match(code)
+                            or code.startswith("`") or re.match(r"if\s*\(.*\bbegin\s*:", code)
+                            or re.match(r"if \(!i_rst_n\)", code))
+        if excluded or BARE.fullmatch(code):
+            continue
+        split = -1
+        condition = re.match(r"(end\s+)?(else\s+)?(if|unique case|unique0 case|priority case|case)\b", code)
+        if start and not condition:
+            split = assignment_split(code)
+            lhs = code[:split] if split > 0 else ""
+        elif start:
+            lhs = ""
+        words = set(re.findall(r"[a-z]+", re.sub(r"\[[^]]*\]|\bassign\b", "", lhs).lower()))
+        target = re.findall(r"\w+", re.sub(r"\bassign\b", "", lhs))[:1]
+        counter = target and re.search(rf"\b{target[0]}\b.* [+-] (1'b1|1)\b", code[max(split, 0):])
+        handshake = any(word.endswith(("valid", "ready")) for word in words)
+        control = condition or (not start and not lhs) or counter or handshake or words & CONTROL_WORDS
+        yield number, code, max(split, 0), "control" if control else "datapath"
+
+
+def closing(code, pos):
+    """Index of the bracket that closes the one opened at pos, or -1."""
+    depth = 0
+    for index in range(pos, len(code)):
+        depth += code[index] in "([{"
+        depth -= code[index] in ")]}"
+        if depth == 0:
+            return index
+    return -1
+
+
+def operand_end(code, pos):
+    """End of the operand that starts at pos, stopping at a lower-precedence operator."""
+    depth = 0
+    index = pos
+    while index < len(code):
+        char = code[index]
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            if depth == 0:
+                return index
+            depth -= 1
+        elif depth == 0 and (char in ",;?:" or LOWER_OPERATOR.match(code, index)):
+            return index
+        index += 1
+    return index
+
+
+def op_invert(code, start):
+    match = re.search(r"\bif\s*\(", code)
+    end = closing(code, match.end() - 1) if match else -1
+    if end < 0:
+        return None
+    return code[:match.end()] + "!(" + code[match.end():end] + ")" + code[end:]
+
+
+def op_regex(pattern, swap):
+    def operator(code, start):
+        match = re.compile(pattern).search(code, start)
+        if not match:
+            return None
+        return code[:match.start()] + swap(match.group(0)) + code[match.end():]
+    return operator
+
+
+def op_mux(code, start):
+    ask = code.find(" ? ", start)
+    if ask < 0:
+        return None
+    colon = operand_end(code, ask + 3)
+    while colon < len(code) and code[colon] == "?":
+        colon = operand_end(code, operand_end(code, colon + 2) + 2)
+    if colon >= len(code) or code[colon] != ":":
+        return None
+    end = operand_end(code, colon + 1)
+    while end < len(code) and code[end] in "?:":
+        end = operand_end(code, end + 1)
+    if end >= len(code) or code[end] not in ",;)}":
+        return None
+    first, second = code[ask + 3:colon].strip(), code[colon + 1:end].strip()
+    return code[:ask] + f" ? {second} : {first}" + code[end:]
+
+
+def op_drop_term(code, start):
+    for match in re.finditer(r" [+-] ", code[start:]):
+        begin = start + match.start()
+        end = operand_end(code, begin + 3)
+        while end > begin + 3 and code[end - 1] == " ":
+            end -= 1
+        if end > begin + 3:
+            return code[:begin] + code[end:]
+    return None
+
+
+def op_bit_index(code, start):
+    for match in re.finditer(r"\[(\d+)(?::(\d+))?\]|\[([A-Z]\w*)-(\d+)\]", code[start:]):
+        high, low, name, offset = match.groups()
+        if name:
+            new = f"[{name}-{int(offset) + 1}]"
+        elif low is None:
+            new = f"[{int(high) - 1}]" if int(high) > 0 else "[1]"
+        elif int(low) > 0:
+            new = f"[{int(high) - 1}:{int(low) - 1}]"
+        else:
+            continue
+        return code[:start + match.start()] + new + code[start + match.end():]
+    return None
+
+
+# fixed order: the first operator that changes the line is used
+OPERATORS = [
+    ("invert condition", op_invert),
+    ("== <-> !=", op_regex(r"(?<![=!])[=!]=(?!=)", lambda old: "!=" if old == "==" else "==")),
+    ("< <-> <=, > <-> >=", op_regex(r"(?<![<>\-=|])[<>]=?(?![<>])",
+                                    lambda old: old[0] if len(old) == 2 else old + "=")),
+    ("&& <-> ||", op_regex(r"&&|\|\|", lambda old: "||" if old == "&&" else "&&")),
+    ("drop +1 or -1", op_regex(r" [+-] (1'[bd]1|\d*'d1|1|\w+'\((1'b)?1\))(?![\w'])", lambda old: "")),
+    ("constant 0 <-> 1", op_regex(r"(?<![\w'])(1'b[01]|'[01])(?!\w)",
+                                  lambda old: old[:-1] + "10"[int(old[-1])])),
+    ("swap mux arms", op_mux),
+    ("drop a sum term", op_drop_term),
+    ("bit index off by one", op_bit_index),
+    ("drop a negation", op_regex(r"[!~](?!=)", lambda old: "")),
+]
+
+
+# a fault in a condition or compare is a control fault whatever the signal
+CONDITION_OPERATORS = {name for name, _ in OPERATORS[:4]}
+
+
+def mutate(code, start):
+    for name, operator in OPERATORS:
+        new = operator(code, start)
+        if new is not None and new != code:
+            return name, new
+    return None
+
+
+def read_table():
+    rows, header = [], []
+    for line in TABLE.read_text().splitlines():
+        if line.startswith("#") or not line.strip():
+            header.append(line)
+        elif not line.startswith("id\t"):
+            rows.append(dict(zip(COLUMNS, line.split("\t"))))
+    return header, rows
+
+
+def write_table(header, rows):
+    lines = header + ["\t".join(COLUMNS)]
+    lines += ["\t".join(row.get(column, "") for column in COLUMNS) for row in rows]
+    TABLE.write_text("\n".join(lines) + "\n")
+
+
+def quotas(counts, total):
+    """Largest-remainder share of total by line count, then each share split in half."""
+    grand = sum(counts.values())
+    share = {unit: total * count // grand for unit, count in counts.items()}
+    rest = sorted(counts, key=lambda unit: (-(total * counts[unit] % grand), unit))
+    for unit in rest[:total - sum(share.values())]:
+        share[unit] += 1
+    odd = [unit for unit, _, _, _ in UNITS if share.get(unit, 0) % 2]
+    control = {unit: share[unit] // 2 + (unit in odd[:len(odd) // 2]) for unit in share}
+    return {(unit, "control"): control[unit] for unit in share} | {
+        (unit, "datapath"): share[unit] - control[unit] for unit in share}
+
+
+def draw(args):
+    existing = read_table()[1] if TABLE.exists() else []
+    if existing and not args.append:
+        sys.exit("mutants: the table exists; rows are only added, with --append")
+    taken = {(row["file"], row["line"]) for row in existing}
+    rev = subprocess.run(["git", "rev-parse", "--short=12", args.rev], cwd=ROOT, check=True,
+                         capture_output=True, text=True).stdout.strip()
+    pool, counts = {}, {}
+    listing = subprocess.run(["git", "ls-tree", "--name-only", rev, "rtl/"], cwd=ROOT, check=True,
+                             capture_output=True, text=True).stdout.split()
+    for rel in sorted(name for name in listing if name.endswith(".sv")):
+        if Path(rel).name in SKIP_FILES:
+            continue
+        unit, target, in_ci = unit_of(Path(rel).stem)
+        text = subprocess.run(["git", "show", f"{rev}:{rel}"], cwd=ROOT, check=True,
+                              capture_output=True, text=True).stdout
+        for number, code, start, kind in candidates(text):
+            found = mutate(code, start)
+            if found and found[0] in CONDITION_OPERATORS:
+                kind = "control"
+            pool[f"{rel}:{number}"] = (unit, target, in_ci, code, found, kind)
+            counts[unit] = counts.get(unit, 0) + 1
+    build = ROOT / "build/mut"
+    build.mkdir(parents=True, exist_ok=True)
+    (build / "candidates.txt").write_text("\n".join(pool) + "\n")
+    command = f"shuf --random-source=<(yes {args.seed}) build/mut/candidates.txt"
+    order = subprocess.run(["bash", "-c", command], cwd=ROOT, check=True, capture_output=True,
+                           text=True).stdout.split()
+    left = quotas(counts, args.count)
+    rows = list(existing)
+    for key in order:
+        unit, target, in_ci, code, found, kind = pool[key]
+        rel, number = key.split(":")
+        if not found or left[(unit, kind)] == 0 or (rel, number) in taken:
+            continue
+        left[(unit, kind)] -= 1
+        rows.append({"id": f"m{len(rows) + 1:02d}", "unit": unit, "file": rel, "line": number,
+                     "kind": kind, "operator": found[0], "target": target,
+                     "ci": "yes" if in_ci else "no", "old": code, "new": found[1], "result": ""})
+    if any(left.values()):
+        sys.exit(f"mutants: quotas not filled: {[key for key, value in left.items() if value]}")
+    how = f"scripts/mutants.py draw --rev {rev} --seed {args.seed}, which runs: {command}"
+    header = read_table()[0] if existing else [
+        "# Deliberate test bugs, each planted in a copy of the design and never in the product.",
+        f"# Drawn with {how}",
+        "# Candidates are the statement lines of rtl/*.sv, leaving out msm_pkg.sv, the generated",
+        "# msm_recip_rom.sv, `ifndef SYNTHESIS blocks, declarations, instances, loop headers and reset tests.",
+        "# Each unit gets a share of the rows by its candidate count, split evenly into control and datapath.",
+        "# A fault is control when it hits a condition or compare, or a signal named as control (valid, ready,",
+        "# state, count, credit, pointer and the like, listed in scripts/mutants.py), and datapath otherwise.",
+        "# The shuffled list is walked in order. A line is skipped when its unit and kind are full or no",
+        "# operator changes it, and otherwise takes the first operator that does, in this order:",
+        "# " + "; ".join(name for name, _ in OPERATORS) + ".",
+        "# Rows with ci=no wait for their target. A row leaves only if it does not build or its line is gone.",
+    ]
+    if len(rows) > len(existing) and existing:
+        header.append(f"# Rows from {rows[len(existing)]['id']} on were drawn with {how}")
+    write_table(header, rows)
+    print(f"mutants: {len(rows) - len(existing)} rows drawn from {len(pool)} candidates {counts}")
+
+
+def make_copy(copy):
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for name in COPY:
+        source = ROOT / name
+        if source.is_dir():
+            shutil.copytree(source, copy / name, ignore=shutil.ignore_patterns("__pycache__"))
+        elif source.exists():
+            shutil.copy2(source, copy / name)
+
+
+def plant(row, copy):
+    """Copy the tree to copy and plant the row; returns a note or raises ValueError."""
+    make_copy(copy)
+    path = copy / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    note = "at its line"
+    if number > len(lines) or strip_comment(lines[number - 1]).strip() != row["old"]:
+        matches = [index + 1 for index, line in enumerate(lines) if strip_comment(line).strip() == row["old"]]
+        if len(matches) != 1:
+            raise ValueError(f"old text not at {row['file']}:{number}, {len(matches)} matches elsewhere")
+        number, note = matches[0], f"moved to line {matches[0]}"
+    line = lines[number - 1]
+    lines[number - 1] = line.replace(row["old"], row["new"], 1)
+    if lines[number - 1] == line:
+        raise ValueError("old text is split by a comment")
+    path.write_text("".join(lines))
+    return note
+
+
+def prerequisites(copy, target):
+    """Build products of a make target, so a build error is told apart from a kill."""
+    database = subprocess.run(["make", "-C", str(copy), "-pnq", target], capture_output=True, text=True,
+                              env=CLEAN_ENV).stdout
+    match = re.search(rf"^{re.escape(target)}:(.*)$", database, re.M)
+    return match.group(1).split() if match else []
+
+
+def run_target(copy, target, timeout):
+    """Build, then run, target in copy; a build error or time-out is never a kill."""
+    log_path = copy / "mutant.log"
+    with open(log_path, "w") as log:
+        try:
+            build = prerequisites(copy, target)
+            if not build:
+                return "tool error", f"{target} names no build products"
+            make = ["make", "-C", str(copy)]
+            options = {"stdout": log, "stderr": subprocess.STDOUT, "timeout": timeout, "env": CLEAN_ENV}
+            if subprocess.run(make + build, **options).returncode:
+                return "build error", str(log_path)
+            code = subprocess.run(make + [target], **options).returncode
+        except subprocess.TimeoutExpired:
+            return "time-out", f"over {timeout} s"
+    return ("killed" if code else "survived"), str(log_path)
+
+
+def run_mutant(row, copy, timeout):
+    try:
+        plant(row, copy)
+    except ValueError as error:
+        return "line gone", str(error)
+    return run_target(copy, row["target"], timeout)
+
+
+def run(args):
+    _, rows = read_table()
+    build = ROOT / "build/mut"
+    if args.dry:
+        failures = 0
+        for row in rows:
+            try:
+                note = plant(row, build / row["id"])
+            except ValueError as error:
+                note, failures = f"FAILED: {error}", failures + 1
+            print(f"{row['id']} {row['file']}:{row['line']} ci={row['ci']} {note}")
+        print(f"mutants-dry: {len(rows) - failures} of {len(rows)} rows apply")
+        return 1 if failures else 0
+    waivers = {}
+    if WAIVERS.exists():
+        for line in WAIVERS.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                ident, _, reason = line.partition("\t")
+                if not reason.strip():
+                    sys.exit(f"mutants: waiver {ident} has no reason")
+                waivers[ident] = reason.strip()
+    if len(waivers) > MAX_WAIVERS:
+        sys.exit(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
+    chosen = [row for row in rows if row["ci"] == "yes" and (not args.only or row["id"] in args.only)]
+    # a target that fails unmutated would count every mutant as killed
+    for target in sorted({row["target"] for row in chosen}):
+        make_copy(build / f"base-{target}")
+        result, detail = run_target(build / f"base-{target}", target, args.timeout)
+        if result != "survived":
+            sys.exit(f"mutants: unmutated {target} does not pass ({result}, {detail})")
+    with ThreadPoolExecutor(args.jobs) as pool:
+        results = list(pool.map(lambda row: run_mutant(row, build / row["id"], args.timeout), chosen))
+    failed = []
+    for row, (result, detail) in zip(chosen, results):
+        row["result"] = result
+        waived = result == "survived" and row["id"] in waivers
+        if result != "killed" and not waived:
+            failed.append(row["id"])
+        print(f"{row['id']} {row['target']} {result}{' (waived)' if waived else ''} {detail}")
+    if args.record:
+        header, table = read_table()
+        found = {row["id"]: row["result"] for row in chosen}
+        for row in table:
+            row["result"] = found.get(row["id"], row["result"])
+        write_table(header, table)
+    print(f"mutants: {len(chosen) - len(failed)} of {len(chosen)} killed or waived")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__,
+                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    sub = parser.add_subparsers(dest="command", required=True)
+    drawing = sub.add_parser("draw")
+    drawing.add_argument("--rev", default="HEAD")
+    drawing.add_argument("--seed", default=SEED)
+    drawing.add_argument("--count", type=int, default=30)
+    drawing.add_argument("--append", action="store_true")
+    dry = sub.add_parser("dry")
+    dry.set_defaults(dry=True)
+    running = sub.add_parser("run")
+    running.set_defaults(dry=False)
+    running.add_argument("--timeout", type=int, default=3600, help="wall-clock seconds per make call")
+    running.add_argument("--jobs", type=int, default=1)
+    running.add_argument("--only", nargs="*")
+    running.add_argument("--record", action="store_true", help="write results into the table")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
