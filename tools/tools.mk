@@ -20,3 +20,31 @@ elab:
 	set -o pipefail; $(GATESYN) lint --top $(TOP) --rules chip --no-latches --check-all \
 	  $(addprefix --ours ,$(shell cat $(MACROS_F))) -f $(RTL_F) $(BUILD_REDUCED) \
 	  --lists $(ELAB_DIR)/reduced_ 2>&1 | tee $(ELAB_DIR)/reduced.log
+
+# synthesis at the ASAP7 slow corner: the whole top at full size, or one unit
+# from its file list in syn/units (else from the top's list)
+
+SYNTH_DIR     := $(BUILD)/synth
+SYNTH_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_THREADS ?= $(JOBS)
+UNIT          ?=
+UNIT_F        = $(firstword $(wildcard syn/units/$(UNIT).f) $(RTL_F))
+SYNTH_PARAMS  := NUM_BANKS=16 LANDING_BYTES=65536
+
+# the flow refuses inferred memories over 4,096 bits, so synthesis does too
+export SYNTH_MEMORY_BITS ?= 4096
+
+.PHONY: synth synth-unit
+
+synth:
+	mkdir -p $(SYNTH_DIR)/$(TOP)
+	set -o pipefail; $(GATESYN) tools/synth.tcl $(TOP) $(SYNTH_DIR)/$(TOP) syn/msm_top.sdc \
+	  $(RTL_F) $(SYNTH_LIB_DIR) $(SYNTH_THREADS) $(SYNTH_PARAMS) 2>&1 | tee $(SYNTH_DIR)/$(TOP)/synth.log
+	grep -h 'FLOW-04[0-6]' $(SYNTH_DIR)/$(TOP)/synth.log >> $(SYNTH_DIR)/$(TOP)/summary.rpt || true
+
+synth-unit:
+	test -n "$(UNIT)" || { echo "make synth-unit UNIT=<module>"; exit 1; }
+	mkdir -p $(SYNTH_DIR)/$(UNIT)
+	set -o pipefail; $(GATESYN) tools/synth.tcl $(UNIT) $(SYNTH_DIR)/$(UNIT) syn/msm_unit.sdc \
+	  $(UNIT_F) $(SYNTH_LIB_DIR) $(SYNTH_THREADS) 2>&1 | tee $(SYNTH_DIR)/$(UNIT)/synth.log
+	grep -h 'FLOW-04[0-6]' $(SYNTH_DIR)/$(UNIT)/synth.log >> $(SYNTH_DIR)/$(UNIT)/summary.rpt || true
