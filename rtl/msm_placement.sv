@@ -83,13 +83,13 @@ module msm_placement
   );
 
   // table meta, cleared by reset so an unwritten table reads as not configured
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int e = 0; e < ENTRIES; e++) begin
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_meta
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
         meta_r[e] <= '0;
+      end else if (op == OP_CMD_WR && entry == ENTRY_W'(e)) begin
+        meta_r[e] <= i_cmd.meta;
       end
-    end else if (op == OP_CMD_WR) begin
-      meta_r[entry] <= i_cmd.meta;
     end
   end
 

@@ -1,0 +1,11 @@
+rtl/msm_pkg.sv
+rtl/common/msm_skid.sv
+rtl/common/msm_fifo.sv
+rtl/common/msm_ram_sp.sv
+rtl/common/msm_ram_1r1w.sv
+rtl/msm_fp32_add.sv
+rtl/msm_fp32_mul.sv
+rtl/msm_fp_unpack.sv
+rtl/msm_reducer_accum.sv
+rtl/msm_reducer_combine.sv
+rtl/msm_reducer.sv

@@ -1,0 +1,6 @@
+rtl/msm_pkg.sv
+rtl/common/msm_skid.sv
+rtl/common/msm_fifo.sv
+rtl/common/msm_ram_sp.sv
+rtl/common/msm_ram_1r1w.sv
+rtl/msm_status.sv
