@@ -29,7 +29,9 @@ lint:
 	slang -q --top $(TOP) -f $(RTL_F) -f $(MACROS_F) $(BUILD_FULL)
 	slang -q --top $(TOP) -f $(RTL_F) -f $(MACROS_F) $(BUILD_REDUCED)
 
-test: regs-check fpu-test pool-check-selftest test-landing onchip-test sched-test
+test: regs-check fpu-test pool-check-selftest test-landing onchip-test sched-test dv-model-test dv-test
+
+perf: dv-perf
 
 regs-check:
 	$(PYTHON) sw/gen_regs.py --check
@@ -37,9 +39,11 @@ regs-check:
 clean:
 	rm -rf $(BUILD)
 
+include dv/tb/tests.mk
 include dv/unit/landing/landing.mk
 include dv/unit/onchip/onchip.mk
 include dv/unit/sched/sched.mk
 include dv/tests/fpu/fpu.mk
+include dv/mutants/mutants.mk
 include dv/py/py.mk
 include tools/tools.mk

@@ -20,6 +20,7 @@ onchip-test: $(ONCHIP_BUILD)/nb4/Vtb_onchip $(ONCHIP_BUILD)/nb2/Vtb_onchip
 	$(ONCHIP_BUILD)/nb2/Vtb_onchip $(ONCHIP_RUN)
 
 $(ONCHIP_BUILD)/nb%/Vtb_onchip: $(ONCHIP_RTL) $(ONCHIP_TB) $(ONCHIP_DIR)/onchip.mk
+	mkdir -p $(ONCHIP_BUILD)
 	verilator $(ONCHIP_VFLAGS) -GNB=$* -Mdir $(ONCHIP_BUILD)/nb$* -o Vtb_onchip \
 	  $(ONCHIP_RTL) $(ONCHIP_TB)
 

@@ -1,0 +1,565 @@
+#include <cmath>
+#include <optional>
+#include <cstdio>
+#include <cstring>
+#include <string>
+
+#if __has_include("msm_regs.h")
+#include "msm_regs.h"
+#endif
+
+#include "msm_fp.h"
+#include "msm_model.h"
+#include "msm_regs_model.h"
+#include "msm_sched_model.h"
+#include "msm_spec.h"
+
+namespace {
+
+int passed = 0;
+int failed = 0;
+int checks_failed = 0;
+
+#define CHECK_EQ(actual, expected)                                                       \
+  do {                                                                                   \
+    const auto actual_value = (actual);                                                  \
+    const auto expected_value = (expected);                                              \
+    if (!(actual_value == expected_value)) {                                             \
+      std::printf("  %s:%d: %s = 0x%llx, expected 0x%llx\n", __FILE__, __LINE__, #actual, \
+                  static_cast<unsigned long long>(actual_value),                         \
+                  static_cast<unsigned long long>(expected_value));                      \
+      ++checks_failed;                                                                   \
+    }                                                                                    \
+  } while (0)
+
+void run(const char* name, void (*test)()) {
+  const int before = checks_failed;
+  test();
+  if (checks_failed == before) {
+    std::printf("PASS %s\n", name);
+    ++passed;
+  } else {
+    std::printf("FAIL %s\n", name);
+    ++failed;
+  }
+}
+
+void test_fp32_add() {
+  using msm::fp32_add;
+  CHECK_EQ(fp32_add(0x3F800000, 0x33800000), 0x3F800000u);  // 1 + 2^-24 ties to even
+  CHECK_EQ(fp32_add(0x3F800000, 0x34400000), 0x3F800002u);  // 1 + 3*2^-24 rounds up
+  CHECK_EQ(fp32_add(0x00000001, 0x00000001), 0x00000002u);  // subnormals kept
+  CHECK_EQ(fp32_add(0x00800000, 0x80000001), 0x007FFFFFu);  // normal minus tiny
+  CHECK_EQ(fp32_add(0x7F800000, 0xFF800000), msm::kCanonicalNan);
+  CHECK_EQ(fp32_add(0x7F800001, 0x3F800000), msm::kCanonicalNan);
+  CHECK_EQ(fp32_add(0xFFC12345, 0x3F800000), msm::kCanonicalNan);
+  CHECK_EQ(fp32_add(0x80000000, 0x80000000), 0x80000000u);
+  CHECK_EQ(fp32_add(0x00000000, 0x80000000), 0x00000000u);
+  CHECK_EQ(fp32_add(0x3F800000, 0xBF800000), 0x00000000u);
+  CHECK_EQ(fp32_add(0x7F7FFFFF, 0x7F7FFFFF), 0x7F800000u);
+}
+
+void test_fp32_mul() {
+  using msm::fp32_mul;
+  CHECK_EQ(fp32_mul(0x00800000, 0x3F000000), 0x00400000u);  // into subnormal
+  CHECK_EQ(fp32_mul(0x00000001, 0x3F000000), 0x00000000u);  // half of min ties to zero
+  CHECK_EQ(fp32_mul(0x00000003, 0x3F000000), 0x00000002u);  // 1.5 ulp ties to even
+  CHECK_EQ(fp32_mul(0x7F800000, 0x00000000), msm::kCanonicalNan);
+  CHECK_EQ(fp32_mul(0x3FC00000, 0x3FC00000), 0x40100000u);  // 1.5 * 1.5
+  CHECK_EQ(fp32_mul(0x80000000, 0x3F800000), 0x80000000u);
+  CHECK_EQ(fp32_mul(0x3F800001, 0x3F800001), 0x3F800002u);
+}
+
+void test_conversions() {
+  CHECK_EQ(msm::fp32_to_bf16_rne(0x3F808000), 0x3F80u);
+  CHECK_EQ(msm::fp32_to_bf16_rne(0x3F818000), 0x3F82u);
+  CHECK_EQ(msm::fp32_to_bf16_rne(0x3F808001), 0x3F81u);
+  CHECK_EQ(msm::fp32_to_bf16_rne(0x3F807FFF), 0x3F80u);
+  CHECK_EQ(msm::fp32_to_bf16_rne(0x7F7FFFFF), 0x7F80u);
+  CHECK_EQ(msm::fp32_to_bf16_rne(0x7F800001), 0x7FC0u);
+  CHECK_EQ(msm::fp32_to_bf16_rne(0xFF800000), 0xFF80u);
+  CHECK_EQ(msm::fp32_to_bf16_rne(0x00008000), 0x0000u);
+  CHECK_EQ(msm::fp32_to_bf16_rne(0x00018000), 0x0002u);
+  CHECK_EQ(msm::fp32_to_bf16_rne(0x80000001), 0x8000u);
+  CHECK_EQ(msm::fp16_to_fp32(0x3C00), 0x3F800000u);
+  CHECK_EQ(msm::fp16_to_fp32(0x0001), 0x33800000u);
+  CHECK_EQ(msm::fp16_to_fp32(0x03FF), 0x387FC000u);
+  CHECK_EQ(msm::fp16_to_fp32(0x8400), 0xB8800000u);
+  CHECK_EQ(msm::fp16_to_fp32(0x7BFF), 0x477FE000u);
+  CHECK_EQ(msm::fp16_to_fp32(0x7C00), 0x7F800000u);
+  CHECK_EQ(msm::fp16_to_fp32(0xFE01), 0xFFC02000u);
+  CHECK_EQ(msm::bf16_to_fp32(0x0001), 0x00010000u);
+  CHECK_EQ(msm::int8_dequant(-128, 0x3C00, 0x3C00), 0xC2FE0000u);  // -128 + 1
+  CHECK_EQ(msm::int8_dequant(3, 0x3800, 0x0000), 0x3FC00000u);     // 3 * 0.5
+  CHECK_EQ(msm::int8_dequant(0, 0x7C00, 0x3C00), msm::kCanonicalNan);
+}
+
+void test_reciprocal() {
+  CHECK_EQ(msm::fp32_reciprocal(1), 0x3F800000u);
+  CHECK_EQ(msm::fp32_reciprocal(3), 0x3EAAAAABu);
+  CHECK_EQ(msm::fp32_reciprocal(7), 0x3E124925u);
+  CHECK_EQ(msm::fp32_reciprocal(10), 0x3DCCCCCDu);
+  CHECK_EQ(msm::fp32_reciprocal(1024), 0x3A800000u);
+  // against the host's double division, whose error is far below a float ulp
+  for (uint32_t n = 1; n <= 1024; ++n) {
+    const double exact = 1.0 / n;
+    const float candidate = msm::bits_to_float(msm::fp32_reciprocal(n));
+    const float below = std::nextafter(candidate, 0.0f);
+    const float above = std::nextafter(candidate, 1.0f);
+    const bool nearest = std::fabs(candidate - exact) <= std::fabs(below - exact) &&
+                         std::fabs(candidate - exact) <= std::fabs(above - exact);
+    CHECK_EQ(nearest, true);
+  }
+}
+
+struct Fixture {
+  msm::SparseMemory host;
+  msm::SparseMemory offchip;
+  msm::ErrorMap host_errors;
+  msm::ErrorMap offchip_errors;
+  msm::TierImage tier{1024};
+  msm::ReferenceModel model{1024};
+
+  Fixture() { model.set_table_decoder(msm::decode_table); }
+
+  msm::ModelMemories memories() const {
+    return msm::ModelMemories{&host, &host_errors, &offchip, &offchip_errors, &tier};
+  }
+
+  void table(uint32_t position, uint32_t number, msm::PoolMode mode) {
+    msm::TableDesc table;
+    table.table = number;
+    table.mode_raw = static_cast<uint32_t>(mode);
+    table.offsets = 0x10000;
+    table.indices = 0x20000;
+    table.weights = 0x30000;
+    uint8_t raw[64];
+    msm::encode_table(table, raw);
+    host.write(0x1000 + 64 * position, raw, sizeof raw);
+  }
+};
+
+void test_partial_order() {
+  // rows 1, 2^24, 1, -2^24, 1 sum to 3 with the four-partial order and to 1
+  // with a running sum
+  Fixture fixture;
+  msm::MapEntry entry;
+  entry.dim = 1;
+  entry.count = 1;
+  entry.ranges[0] = msm::Range{99, msm::Tier::kOffChip, msm::RowFormat::kFp32, 1, 0x100};
+  fixture.model.set_map(0, 5, entry);
+  const uint32_t values[5] = {0x3F800000, 0x4B800000, 0x3F800000, 0xCB800000, 0x3F800000};
+  for (uint32_t i = 0; i < 5; ++i) fixture.offchip.write32((0x100 + i) * 64, values[i]);
+  fixture.table(0, 5, msm::PoolMode::kSum);
+  const uint32_t offsets[2] = {0, 5};
+  fixture.host.write(0x10000, offsets, sizeof offsets);
+  const uint32_t indices[5] = {0, 1, 2, 3, 4};
+  fixture.host.write(0x20000, indices, sizeof indices);
+
+  msm::JobDesc job;
+  job.tag = 7;
+  job.batch = 1;
+  job.tables = 1;
+  job.table_list = 0x1000;
+  const msm::JobResult result = fixture.model.run_job(job, fixture.memories());
+  CHECK_EQ(result.vectors.size(), size_t{1});
+  uint32_t pooled;
+  std::memcpy(&pooled, result.vectors[0].data.data(), 4);
+  CHECK_EQ(pooled, 0x40400000u);
+  CHECK_EQ(result.vectors[0].beats, 1u);
+  CHECK_EQ(result.vectors[0].last_bytes, 4u);
+}
+
+void test_two_paths_mean_bf16() {
+  // off-chip rows 3 and 5 and on-chip row 1.5: (0+3)+... per path, on + off,
+  // then mean by R[3] and BF16 output
+  Fixture fixture;
+  msm::MapEntry entry;
+  entry.dim = 40;
+  entry.count = 2;
+  entry.ranges[0] = msm::Range{9, msm::Tier::kOffChip, msm::RowFormat::kBf16, 2, 0x200};
+  entry.ranges[1] = msm::Range{19, msm::Tier::kOnChip, msm::RowFormat::kBf16, 2, 100};
+  fixture.model.set_map(1, 9, entry);
+  uint8_t line[64] = {};
+  for (uint32_t row = 0; row < 10; ++row) {
+    for (uint32_t e = 0; e < 40; ++e) {
+      const uint16_t value = row == 2 ? 0x4040 : row == 4 ? 0x40A0 : 0;  // 3, 5
+      fixture.offchip.write((0x200 + 2 * row) * 64 + 2 * e, &value, 2);
+    }
+  }
+  for (uint32_t l = 100; l < 120; ++l) {
+    for (uint32_t b = 0; b < 64; b += 2) {
+      line[b] = 0xC0;
+      line[b + 1] = 0x3F;  // 1.5
+    }
+    fixture.tier.write_line(l, line, ~0ull);
+  }
+  fixture.table(0, 9, msm::PoolMode::kMean);
+  const uint32_t offsets[3] = {0, 3, 3};
+  fixture.host.write(0x10000, offsets, sizeof offsets);
+  const uint32_t indices[3] = {2, 15, 4};
+  fixture.host.write(0x20000, indices, sizeof indices);
+
+  msm::JobDesc job;
+  job.batch = 2;
+  job.tables = 1;
+  job.copy = 1;
+  job.table_list = 0x1000;
+  job.bf16_out = true;
+  const msm::JobResult result = fixture.model.run_job(job, fixture.memories());
+  CHECK_EQ(result.vectors.size(), size_t{2});
+  CHECK_EQ(result.stats.rows_offchip, uint64_t{2});
+  CHECK_EQ(result.stats.rows_onchip, uint64_t{1});
+  // (3 + 5) + 1.5 = 9.5, times R[3] = 3.1666667 in FP32, BF16 0x404B
+  const uint32_t mean = msm::fp32_mul(0x41180000, 0x3EAAAAAB);
+  uint16_t element;
+  std::memcpy(&element, &result.vectors[0].data[78], 2);
+  CHECK_EQ(element, msm::fp32_to_bf16_rne(mean));
+  CHECK_EQ(element, uint16_t{0x404B});
+  CHECK_EQ(result.vectors[0].beats, 2u);
+  CHECK_EQ(result.vectors[0].last_bytes, 16u);
+  // zero-length mean bag gives +0.0
+  std::memcpy(&element, &result.vectors[1].data[0], 2);
+  CHECK_EQ(element, uint16_t{0});
+  CHECK_EQ(result.vectors[1].poison, false);
+}
+
+void test_errors() {
+  Fixture fixture;
+  msm::MapEntry entry;
+  entry.dim = 128;
+  entry.count = 2;
+  entry.ranges[0] = msm::Range{9, msm::Tier::kOffChip, msm::RowFormat::kBf16, 4, 0x3E0};
+  entry.ranges[1] = msm::Range{19, msm::Tier::kOnChip, msm::RowFormat::kBf16, 4, 1000};
+  fixture.model.set_map(0, 3, entry);
+  // row 8 starts at line 0x400 and row 7 at 0x3FC: both clean; a base of 0x3E2
+  // makes rows cross pages
+  CHECK_EQ(fixture.model.lookup(entry, 7).address_error, false);
+  CHECK_EQ(fixture.model.lookup(entry, 7).line, uint64_t{0x3FC});
+  CHECK_EQ(fixture.model.lookup(entry, 20).address_error, true);
+  CHECK_EQ(fixture.model.lookup(entry, 15).address_error, false);
+  CHECK_EQ(fixture.model.lookup(entry, 16).address_error, true);  // 1024 + 4 > 1024 tier lines
+  entry.ranges[0].base = 0x3E2;
+  CHECK_EQ(fixture.model.lookup(entry, 7).address_error, true);
+  CHECK_EQ(fixture.model.lookup(entry, 6).address_error, false);
+
+  fixture.table(0, 3, msm::PoolMode::kSum);
+  fixture.table(1, 4, msm::PoolMode::kSum);
+  msm::JobDesc job;
+  job.batch = 1;
+  job.tables = 2;
+  job.table_list = 0x1000;
+  msm::JobResult result = fixture.model.run_job(job, fixture.memories());
+  CHECK_EQ(result.aborted, true);
+  CHECK_EQ(result.err, uint32_t{msm::kCauseTableBad});
+  CHECK_EQ(result.vectors.size(), size_t{0});
+
+  job.tables = 1;
+  const uint32_t offsets[3] = {5, 3, 1030};
+  fixture.host.write(0x10000, offsets, sizeof offsets);
+  job.batch = 2;
+  result = fixture.model.run_job(job, fixture.memories());
+  CHECK_EQ(result.vectors.size(), size_t{2});
+  CHECK_EQ(result.vectors[0].cause, uint32_t{msm::kCauseBagBad});
+  CHECK_EQ(result.vectors[1].cause, uint32_t{msm::kCauseBagBad});
+  CHECK_EQ(result.log.size(), size_t{2});
+
+  fixture.host_errors.set(0x1000, 2);
+  result = fixture.model.run_job(job, fixture.memories());
+  CHECK_EQ(result.err, uint32_t{msm::kCauseTlistResp});
+}
+
+void test_row_error_poisons_readers() {
+  Fixture fixture;
+  msm::MapEntry entry;
+  entry.dim = 128;
+  entry.count = 1;
+  entry.ranges[0] = msm::Range{99, msm::Tier::kOffChip, msm::RowFormat::kBf16, 4, 0x1000};
+  fixture.model.set_map(0, 1, entry);
+  fixture.table(0, 1, msm::PoolMode::kSum);
+  const uint32_t offsets[4] = {0, 3, 4, 6};
+  fixture.host.write(0x10000, offsets, sizeof offsets);
+  const uint32_t indices[6] = {0, 5, 1, 5, 2, 3};
+  fixture.host.write(0x20000, indices, sizeof indices);
+  fixture.offchip_errors.set((0x1000 + 4 * 5 + 3) * 64, 2);  // last line of row 5
+  msm::JobDesc job;
+  job.batch = 3;
+  job.tables = 1;
+  job.table_list = 0x1000;
+  const msm::JobResult result = fixture.model.run_job(job, fixture.memories());
+  CHECK_EQ(result.vectors[0].poison, true);
+  CHECK_EQ(result.vectors[0].cause, uint32_t{msm::kCauseRowResp});
+  CHECK_EQ(result.vectors[1].poison, true);
+  CHECK_EQ(result.vectors[2].poison, false);
+  CHECK_EQ(result.bitmap().at(0), uint8_t{0x03});
+}
+
+// the four-stream walk-through of section 3.2: one loop iteration recorded as
+// A1 B1 C2 D1 A2 D2 A3 D3 with PC_D current at D3
+void test_paper_walk_through() {
+  enum : uint32_t { kA = 10, kB = 11, kC = 12, kD = 13 };
+  msm::SchedulerModel scheduler;
+  scheduler.start_job();
+  const struct {
+    uint32_t table;
+    uint64_t line;
+  } iteration[] = {{kA, 0xA1}, {kB, 0xB1}, {kC, 0xC2}, {kD, 0xD1},
+                   {kA, 0xA2}, {kD, 0xD2}, {kA, 0xA3}, {kD, 0xD3}};
+  for (const auto& access : iteration) scheduler.issue(access.table, access.line, 1);
+  CHECK_EQ(scheduler.end_sample() == msm::SchedulerModel::UpdateCase::kFirstSample, true);
+
+  // index table in loop order, GHB chain and NextInterval of PC_A
+  CHECK_EQ(scheduler.index_table().size(), size_t{4});
+  CHECK_EQ(scheduler.index_table()[0].table, uint32_t{kA});
+  CHECK_EQ(scheduler.index_table()[3].table, uint32_t{kD});
+  const std::vector<uint32_t> chain_a = scheduler.chain(kA);
+  CHECK_EQ(chain_a.size(), size_t{3});
+  CHECK_EQ(scheduler.history(chain_a[0]).line, uint64_t{0xA1});
+  CHECK_EQ(scheduler.history(chain_a[0]).next_interval, 3u);
+  CHECK_EQ(scheduler.history(chain_a[1]).next_interval, 1u);
+  CHECK_EQ(scheduler.chain(kB).size(), size_t{1});
+  CHECK_EQ(scheduler.chain(kC).size(), size_t{1});
+
+  const auto walk = scheduler.walk_from(kD);
+  const uint64_t expected[] = {0xA1, 0xB1, 0xC2, 0xD1, 0xA2, 0xD2, 0xA3};
+  CHECK_EQ(walk.size(), size_t{7});
+  for (size_t i = 0; i < walk.size() && i < 7; ++i) {
+    CHECK_EQ(walk[i].line, expected[i]);
+    CHECK_EQ(walk[i].slot, static_cast<uint32_t>(i));
+  }
+}
+
+void test_update_cases() {
+  using Case = msm::SchedulerModel::UpdateCase;
+  msm::SchedulerModel scheduler;
+  scheduler.start_job();
+  auto sample = [&](std::initializer_list<uint32_t> tables) {
+    for (uint32_t table : tables) {
+      scheduler.issue(table, 0x100 + table, 4);
+      scheduler.issue(table, 0x200 + table, 4);
+    }
+    return scheduler.end_sample();
+  };
+  CHECK_EQ(sample({1, 2, 3}) == Case::kFirstSample, true);
+  CHECK_EQ(sample({1, 2, 3}) == Case::kSameOrder, true);
+  CHECK_EQ(scheduler.index_table()[1].degree, 2u);
+  CHECK_EQ(scheduler.index_table()[1].latest_bag_lines, 8u);
+  // lines of tables 3 and 1 lie between table 2's two latest bags
+  CHECK_EQ(scheduler.index_table()[1].next_interval, 16u);
+  CHECK_EQ(sample({1, 3}) == Case::kChangedOrder, true);
+  CHECK_EQ(scheduler.index_table().size(), size_t{3});
+  CHECK_EQ(scheduler.index_table()[1].table, 2u);
+  CHECK_EQ(scheduler.index_table()[1].degree, 1u);
+  CHECK_EQ(scheduler.index_table()[2].degree, 3u);
+  CHECK_EQ(sample({1, 2, 3}) == Case::kSameOrder, true);
+  CHECK_EQ(scheduler.index_table()[1].degree, 2u);
+  CHECK_EQ(sample({1, 4, 3}) == Case::kNewTable, true);
+  CHECK_EQ(scheduler.index_table().size(), size_t{3});
+  CHECK_EQ(scheduler.index_table()[1].table, 4u);
+  CHECK_EQ(scheduler.index_table()[0].degree, 1u);
+  // table 1's chain holds only the newest sample after the rebuild
+  CHECK_EQ(scheduler.chain(1).size(), size_t{2});
+
+  // prediction: three tables of 8 lines each, degree 1, over 20 lines
+  CHECK_EQ(scheduler.predicted_lines(4, 20), uint64_t{20});
+  CHECK_EQ(scheduler.predicted_lines(4, 100), uint64_t{24});
+
+  // a new job invalidates the history
+  scheduler.start_job();
+  CHECK_EQ(scheduler.chain(1).size(), size_t{0});
+  CHECK_EQ(scheduler.index_table().size(), size_t{0});
+}
+
+void test_history_wrap() {
+  // a table whose previous row is more than 256 rows back gets no NextInterval
+  msm::SchedulerModel scheduler;
+  scheduler.start_job();
+  scheduler.issue(1, 0x10, 1);
+  for (int i = 0; i < 300; ++i) scheduler.issue(2, 0x20 + i, 1);
+  scheduler.issue(1, 0x11, 1);
+  scheduler.end_sample();
+  CHECK_EQ(scheduler.chain(1).size(), size_t{1});
+  CHECK_EQ(scheduler.chain(2).size(), size_t{8});
+  CHECK_EQ(scheduler.history(scheduler.chain(2)[0]).next_interval, 0u);
+}
+
+
+void test_spec_encoding() {
+  msm::JobDesc job;
+  job.tag = 0x1234;
+  job.copy = 1;
+  job.memory_mode = true;
+  job.bf16_out = true;
+  job.irq = true;
+  job.batch = 0xABCDEF;
+  job.tables = 256;
+  job.table_list = 0x123456789AC0;
+  job.out_addr = 0xFFFF00001000;
+  job.bitmap_addr = 0x40;
+  const msm::DescriptorWords words = msm::encode_job(job);
+  CHECK_EQ(words[0], 0x000F1234u);
+  CHECK_EQ(words[1], 0x00ABCDEFu);
+  CHECK_EQ(words[2], 0x00000100u);
+  CHECK_EQ(words[4], 0x56789AC0u);
+  CHECK_EQ(words[5], 0x00001234u);
+  CHECK_EQ(words[7], 0x0000FFFFu);
+  CHECK_EQ(words[8], 0x00000040u);
+  CHECK_EQ(msm::decode_job(words).out_addr, job.out_addr);
+
+  msm::MapEntry entry;
+  entry.dim = 256;
+  entry.count = 16;
+  entry.ranges[2] = msm::Range{0x11223344, msm::Tier::kOnChip, msm::RowFormat::kInt8, 0x5566,
+                               0x3FFFFFFABCDull};
+  const auto stage = msm::encode_map_word(entry);
+  CHECK_EQ(msm::encode_map_meta(entry), 0x00002010u);
+  CHECK_EQ(stage[6], 0x11223344u);
+  CHECK_EQ(stage[7], 0xABCD5566u);
+  CHECK_EQ(stage[8], 0x1FFFFFFFu);
+  const msm::MapEntry back = msm::decode_map(msm::encode_map_meta(entry), stage);
+  CHECK_EQ(back.ranges[2].base, entry.ranges[2].base);
+  CHECK_EQ(back.ranges[2].format == msm::RowFormat::kInt8, true);
+
+  const msm::LogEntry log = msm::decode_log(0x00012305, 0xBEEF0010);
+  CHECK_EQ(log.table, 5u);
+  CHECK_EQ(log.sample, 0x123u);
+  CHECK_EQ(log.cause, 0x10u);
+  CHECK_EQ(log.tag, 0xBEEFu);
+  CHECK_EQ(msm::tuser_value(0xFFFF, true), 0x1FFFFu);
+  CHECK_EQ(msm::table_port(0x40), 1u);
+  CHECK_EQ(msm::table_port(0x3F), 0u);
+  CHECK_EQ(msm::table_port(0xC0), 0u);
+}
+
+void test_register_model() {
+  msm::ReferenceModel model;
+  msm::RegisterModel regs(model);
+  std::optional<uint32_t> data;
+  CHECK_EQ(regs.read(msm::reg::kId, data), msm::reg::kOkay);
+  CHECK_EQ(*data, 0x4D534D01u);
+  CHECK_EQ(regs.read(0x001C, data), msm::reg::kSlvErr);
+  CHECK_EQ(regs.write(0x0408, 1, 0xF), msm::reg::kSlvErr);
+  CHECK_EQ(regs.read(msm::reg::kMergeWindow, data), msm::reg::kOkay);
+  CHECK_EQ(*data, 192u);
+
+  // job in entry 0 naming copy 1
+  msm::JobDesc job;
+  job.copy = 1;
+  const auto words = msm::encode_job(job);
+  for (unsigned w = 0; w < 16; ++w) CHECK_EQ(regs.write(msm::reg::kRing + 4 * w, words[w], 0xF), msm::reg::kOkay);
+  CHECK_EQ(regs.write(msm::reg::kRingProd, 65, 0xF), msm::reg::kSlvErr);
+  CHECK_EQ(regs.write(msm::reg::kRingProd, 1, 0xF), msm::reg::kOkay);
+  CHECK_EQ(regs.write(msm::reg::kRingProd, 0, 0xF), msm::reg::kSlvErr);
+  CHECK_EQ(regs.write(msm::reg::kRing + 8, 5, 0xF), msm::reg::kSlvErr);
+  CHECK_EQ(regs.write(msm::reg::kRing + 64, 5, 0xF), msm::reg::kOkay);
+
+  // map commit to the copy in use is refused, the other copy accepted
+  CHECK_EQ(regs.write(msm::reg::kMapMeta, (128 << 5) | 1, 0xF), msm::reg::kOkay);
+  CHECK_EQ(regs.write(msm::reg::kMapCmd, 7 | (1u << 8) | msm::reg::kMapCmdWrite, 0xF), msm::reg::kSlvErr);
+  CHECK_EQ(model.map(1, 7).dim, 0u);
+  CHECK_EQ(regs.write(msm::reg::kMapCmd, 7 | msm::reg::kMapCmdWrite, 0xF), msm::reg::kOkay);
+  CHECK_EQ(model.map(0, 7).dim, 128u);
+  CHECK_EQ(regs.write(msm::reg::kMapMeta, 257 << 5, 0xF), msm::reg::kOkay);
+  CHECK_EQ(regs.write(msm::reg::kMapCmd, 8 | msm::reg::kMapCmdWrite, 0xF), msm::reg::kSlvErr);
+  // a command write with no strobe does nothing
+  CHECK_EQ(regs.write(msm::reg::kMapCmd, 9 | msm::reg::kMapCmdWrite, 0x0), msm::reg::kOkay);
+
+  // completion frees entry 0 and copy 1
+  regs.complete_job();
+  CHECK_EQ(regs.write(msm::reg::kRing + 8, 5, 0xF), msm::reg::kOkay);
+  CHECK_EQ(regs.write(msm::reg::kMapMeta, 64 << 5, 0xF), msm::reg::kOkay);
+  CHECK_EQ(regs.write(msm::reg::kMapCmd, 7 | (1u << 8) | msm::reg::kMapCmdWrite, 0xF), msm::reg::kOkay);
+  CHECK_EQ(model.map(1, 7).dim, 64u);
+  // ring full at 64 pending, not beyond
+  CHECK_EQ(regs.write(msm::reg::kRingProd, 65, 0xF), msm::reg::kOkay);
+  CHECK_EQ(regs.write(msm::reg::kRingProd, 66, 0xF), msm::reg::kSlvErr);
+}
+
+
+// the register header software uses must agree with the offsets and fields
+// taken from the interface specification
+void test_register_header() {
+#if __has_include("msm_regs.h")
+  CHECK_EQ(MSM_REG_ID, msm::reg::kId);
+  CHECK_EQ(MSM_ID_RESET, msm::reg::kIdValue);
+  CHECK_EQ(MSM_REG_CTRL, msm::reg::kCtrl);
+  CHECK_EQ(MSM_CTRL_FULL_CREDIT_MASK, msm::reg::kCtrlFullCredit);
+  CHECK_EQ(MSM_REG_STATUS, msm::reg::kStatus);
+  CHECK_EQ(MSM_STATUS_HALTED_MASK, msm::reg::kStatusHalted);
+  CHECK_EQ(MSM_REG_RING_PROD, msm::reg::kRingProd);
+  CHECK_EQ(MSM_REG_RING_CONS, msm::reg::kRingCons);
+  CHECK_EQ(MSM_REG_MERGE_WINDOW, msm::reg::kMergeWindow);
+  CHECK_EQ(MSM_MERGE_WINDOW_RESET, 192u);
+  CHECK_EQ(MSM_REG_SCHED_MARGIN, msm::reg::kSchedMargin);
+  CHECK_EQ(MSM_SCHED_MARGIN_RESET, 64u);
+  CHECK_EQ(MSM_REG_MAP_META, msm::reg::kMapMeta);
+  CHECK_EQ(MSM_MAP_META_COUNT_SHIFT, 0);
+  CHECK_EQ(MSM_MAP_META_DIM_SHIFT, 5);
+  CHECK_EQ(MSM_REG_MAP_CMD, msm::reg::kMapCmd);
+  CHECK_EQ(MSM_MAP_CMD_WRITE_MASK, msm::reg::kMapCmdWrite);
+  CHECK_EQ(MSM_MAP_CMD_BUSY_MASK, msm::reg::kMapCmdBusy);
+  CHECK_EQ(MSM_REG_MAP_STAGE(5), msm::reg::kMapStage + 20);
+  CHECK_EQ(MSM_REG_JOB_STATUS(63), msm::reg::kJobStatus + 252);
+  CHECK_EQ(MSM_REG_IRQ_STATUS, msm::reg::kIrqStatus);
+  CHECK_EQ(MSM_REG_IRQ_ENABLE, msm::reg::kIrqEnable);
+  CHECK_EQ(MSM_REG_ERRLOG_COUNT, msm::reg::kErrlogCount);
+  CHECK_EQ(MSM_REG_ERRLOG_OVERFLOW, msm::reg::kErrlogOverflow);
+  CHECK_EQ(MSM_REG_ERRLOG_HEAD0, msm::reg::kErrlogHead0);
+  CHECK_EQ(MSM_REG_ERRLOG_HEAD1, msm::reg::kErrlogHead1);
+  CHECK_EQ(MSM_REG_ERRLOG_POP, msm::reg::kErrlogPop);
+  CHECK_EQ(MSM_REG_ECC_ADDR, msm::reg::kEccAddr);
+  CHECK_EQ(MSM_REG_CYCLES, msm::reg::kCycles);
+  CHECK_EQ(MSM_REG_OFF_WAIT, msm::reg::kOffWait);
+  CHECK_EQ(MSM_REG_ON_ROWS, msm::reg::kOnRows);
+  CHECK_EQ(MSM_REG_OFF_ROWS, msm::reg::kOffRows);
+  CHECK_EQ(MSM_REG_BAGS, msm::reg::kBags);
+  CHECK_EQ(MSM_REG_MERGES, msm::reg::kMerges);
+  CHECK_EQ(MSM_REG_TBL1_BEATS, msm::reg::kTbl1Beats);
+  CHECK_EQ(MSM_REG_OUT_STALL, msm::reg::kOutStall);
+  CHECK_EQ(MSM_REG_ERRORS, msm::reg::kErrors);
+  CHECK_EQ(MSM_REG_RING_BASE, msm::reg::kRing);
+  CHECK_EQ(MSM_ERRLOG_DEPTH, 32);
+  CHECK_EQ(MSM_RANGE_TIER_MASK, 1u << 26);
+  CHECK_EQ(MSM_RANGE_FMT_SHIFT, 27);
+  CHECK_EQ(MSM_RANGE_BASE_BIT, 48);
+  CHECK_EQ(MSM_ERR_ROW_RESP_MASK, uint32_t{msm::kCauseRowResp});
+  CHECK_EQ(MSM_ERR_ECC_UNCORR_MASK, uint32_t{msm::kCauseEccUncorr});
+  CHECK_EQ(MSM_ERR_ROW_ADDR_MASK, uint32_t{msm::kCauseRowAddr});
+  CHECK_EQ(MSM_ERR_BAG_BAD_MASK, uint32_t{msm::kCauseBagBad});
+  CHECK_EQ(MSM_ERR_CSR_RESP_MASK, uint32_t{msm::kCauseCsrResp});
+  CHECK_EQ(MSM_ERR_TLIST_RESP_MASK, uint32_t{msm::kCauseTlistResp});
+  CHECK_EQ(MSM_ERR_TABLE_BAD_MASK, uint32_t{msm::kCauseTableBad});
+  CHECK_EQ(MSM_ERR_OUT_RESP_MASK, uint32_t{msm::kCauseOutResp});
+  CHECK_EQ(MSM_TUSER_TAG_MASK, 0x1FFFEu);
+  CHECK_EQ(MSM_HOST_ID_INDICES, 2);
+#else
+  std::printf("  register header not found\n");
+  ++checks_failed;
+#endif
+}
+
+}  // namespace
+
+int main() {
+  msm::fp_environment_init();
+  if (!msm::fp_environment_ok()) {
+    std::printf("FAIL fp_environment\n0 passed, 1 failed\n");
+    return 1;
+  }
+  run("fp32_add", test_fp32_add);
+  run("fp32_mul", test_fp32_mul);
+  run("conversions", test_conversions);
+  run("reciprocal", test_reciprocal);
+  run("partial_order", test_partial_order);
+  run("two_paths_mean_bf16", test_two_paths_mean_bf16);
+  run("errors", test_errors);
+  run("row_error_poisons_readers", test_row_error_poisons_readers);
+  run("spec_encoding", test_spec_encoding);
+  run("register_model", test_register_model);
+  run("register_header", test_register_header);
+  run("paper_walk_through", test_paper_walk_through);
+  run("update_cases", test_update_cases);
+  run("history_wrap", test_history_wrap);
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

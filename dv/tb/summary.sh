@@ -1,0 +1,26 @@
+#!/bin/sh
+# Counts the PASS and FAIL lines of a test run. Tests named in the
+# known-failures list still count as failed, but only an unlisted failure
+# makes the exit status nonzero.
+logs="$1"
+known="$2"
+passed=$(cat "$logs"/*.log | grep -c '^PASS ')
+failed=$(cat "$logs"/*.log | grep -c '^FAIL ')
+unexpected=0
+for name in $(cat "$logs"/*.log | grep '^FAIL ' | awk '{print $2}'); do
+  if [ -f "$known" ] && grep -qx "$name" "$known"; then
+    echo "known failure: $name"
+  else
+    echo "unexpected failure: $name"
+    unexpected=$((unexpected + 1))
+  fi
+done
+for log in "$logs"/*.log; do
+  if ! grep -q -E '^(PASS|FAIL) ' "$log"; then
+    echo "no result: $(basename "$log" .log)"
+    failed=$((failed + 1))
+    unexpected=$((unexpected + 1))
+  fi
+done
+echo "$passed passed, $failed failed"
+[ "$unexpected" -eq 0 ]

@@ -1,0 +1,1153 @@
+#include "tb_env.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstring>
+
+namespace tb {
+
+void set_wide(VlWide<16>& wide, const uint8_t* bytes) {
+  for (int w = 0; w < 16; ++w) {
+    uint32_t value;
+    std::memcpy(&value, bytes + 4 * w, 4);
+    wide[w] = value;
+  }
+}
+
+void get_wide(const VlWide<16>& wide, uint8_t* bytes) {
+  for (int w = 0; w < 16; ++w) {
+    const uint32_t value = wide[w];
+    std::memcpy(bytes + 4 * w, &value, 4);
+  }
+}
+
+static std::vector<uint64_t> wide_payload(const VlWide<16>& wide) {
+  std::vector<uint64_t> words;
+  for (int w = 0; w < 16; ++w) words.push_back(wide[w]);
+  return words;
+}
+
+void Reporter::error(uint64_t cycle, const std::string& message) {
+  if (errors_ < shown) std::printf("  ERROR @%llu: %s\n", static_cast<unsigned long long>(cycle), message.c_str());
+  if (errors_ == shown) std::printf("  (further errors not shown)\n");
+  ++errors_;
+}
+
+void Reporter::note(const std::string& message) { std::printf("  %s\n", message.c_str()); }
+
+void StabilityCheck::sample(Env& env, bool valid, bool ready, const std::vector<uint64_t>& payload) {
+  if (held_) {
+    if (!valid) {
+      env.error(name_ + ": valid dropped before ready");
+    } else if (payload != payload_) {
+      env.error(name_ + ": payload changed while valid and not ready");
+    }
+  }
+  held_ = valid && !ready;
+  if (held_) payload_ = payload;
+}
+
+// host memory
+
+void HostMemory::reset() {
+  reads_.clear();
+  writes_.clear();
+  responses_.clear();
+  presenting_.reset();
+  ar_check_.reset();
+  aw_check_.reset();
+  w_check_.reset();
+}
+
+void HostMemory::drive(Vmsm_top& top) {
+  Traffic& traffic = env_.traffic;
+  Random& random = env_.random();
+  const bool active = !env_.in_reset;
+  arready_ = active && random.chance(traffic.host_arready);
+  top.m_axi_host_arready = arready_;
+
+  if (!presenting_ && active && !random.chance(traffic.host_rgap)) {
+    std::vector<size_t> candidates;
+    std::set<uint32_t> seen;
+    for (size_t i = 0; i < reads_.size(); ++i) {
+      if (seen.count(reads_[i].id)) continue;
+      seen.insert(reads_[i].id);
+      if (reads_[i].ready_cycle > env_.now()) continue;
+      if (!traffic.host_interleave && reads_[i].sent > 0) {
+        candidates.assign(1, i);
+        break;
+      }
+      candidates.push_back(i);
+    }
+    if (!candidates.empty()) presenting_ = candidates[random.below(static_cast<uint32_t>(candidates.size()))];
+  }
+  if (presenting_) {
+    const ReadBurst& burst = reads_[*presenting_];
+    const uint64_t address = burst.address + 64ull * burst.sent;
+    uint8_t data[64];
+    memory.read(address, data, 64);
+    set_wide(top.m_axi_host_rdata, data);
+    top.m_axi_host_rvalid = 1;
+    top.m_axi_host_rid = burst.id;
+    top.m_axi_host_rresp = read_errors.response(address);
+    top.m_axi_host_rlast = burst.sent + 1 == burst.beats;
+  } else {
+    top.m_axi_host_rvalid = 0;
+  }
+
+  awready_ = active && random.chance(traffic.host_awready);
+  top.m_axi_host_awready = awready_;
+  bool data_wanted = false;
+  for (const auto& write : writes_) {
+    if (write.received < write.beats) data_wanted = true;
+  }
+  wready_ = active && data_wanted && random.chance(traffic.host_wready);
+  top.m_axi_host_wready = wready_;
+
+  if (active && !responses_.empty() && responses_.front().ready_cycle <= env_.now()) {
+    top.m_axi_host_bvalid = 1;
+    top.m_axi_host_bid = responses_.front().id;
+    top.m_axi_host_bresp = responses_.front().resp;
+  } else {
+    top.m_axi_host_bvalid = 0;
+  }
+}
+
+static bool burst_legal(Env& env, const char* port, uint64_t address, uint32_t len, uint32_t size,
+                        uint32_t burst) {
+  bool legal = true;
+  char text[200];
+  if (size != 6 || burst != 1) {
+    std::snprintf(text, sizeof text, "%s: size %u burst %u, expected 6 and INCR", port, size, burst);
+    env.error(text);
+    legal = false;
+  }
+  if (address % 64) {
+    std::snprintf(text, sizeof text, "%s: address 0x%llx not 64-byte aligned", port,
+                  static_cast<unsigned long long>(address));
+    env.error(text);
+    legal = false;
+  }
+  if ((address % 4096) + 64ull * (len + 1) > 4096) {
+    std::snprintf(text, sizeof text, "%s: burst at 0x%llx of %u beats crosses 4 KB", port,
+                  static_cast<unsigned long long>(address), len + 1);
+    env.error(text);
+    legal = false;
+  }
+  return legal;
+}
+
+void HostMemory::sample(Vmsm_top& top) {
+  Traffic& traffic = env_.traffic;
+  Random& random = env_.random();
+  char text[200];
+  ar_check_.sample(env_, top.m_axi_host_arvalid, arready_,
+                   {top.m_axi_host_arid, top.m_axi_host_araddr, top.m_axi_host_arlen,
+                    top.m_axi_host_arsize, top.m_axi_host_arburst});
+  aw_check_.sample(env_, top.m_axi_host_awvalid, awready_,
+                   {top.m_axi_host_awid, top.m_axi_host_awaddr, top.m_axi_host_awlen,
+                    top.m_axi_host_awsize, top.m_axi_host_awburst});
+  std::vector<uint64_t> w_payload = wide_payload(top.m_axi_host_wdata);
+  w_payload.push_back(top.m_axi_host_wstrb);
+  w_payload.push_back(top.m_axi_host_wlast);
+  w_check_.sample(env_, top.m_axi_host_wvalid, wready_, w_payload);
+
+  if (top.m_axi_host_arvalid && arready_) {
+    ReadBurst burst;
+    burst.id = top.m_axi_host_arid;
+    burst.address = top.m_axi_host_araddr;
+    burst.beats = top.m_axi_host_arlen + 1u;
+    burst.ready_cycle = env_.now() + random.range(traffic.host_latency_min, traffic.host_latency_max);
+    burst.order = order_++;
+    burst_legal(env_, "host ar", burst.address, top.m_axi_host_arlen, top.m_axi_host_arsize,
+                top.m_axi_host_arburst);
+    if (burst.id > 3) {
+      std::snprintf(text, sizeof text, "host ar: id %u outside the four read streams", burst.id);
+      env_.error(text);
+    }
+    for (uint32_t beat = 0; beat < burst.beats; ++beat) {
+      const uint64_t line = burst.address / 64 + beat;
+      lines_read.insert(line);
+      if (!readable_lines.count(line)) {
+        std::snprintf(text, sizeof text, "host ar: read of line 0x%llx that holds no data a job needs",
+                      static_cast<unsigned long long>(line * 64));
+        env_.error(text);
+        break;
+      }
+    }
+    reads_.push_back(burst);
+  }
+
+  if (presenting_ && top.m_axi_host_rready) {
+    ReadBurst& burst = reads_[*presenting_];
+    ++burst.sent;
+    ++read_beats;
+    if (burst.sent == burst.beats) reads_.erase(reads_.begin() + static_cast<long>(*presenting_));
+    presenting_.reset();
+  }
+
+  if (top.m_axi_host_awvalid && awready_) {
+    WriteBurst write;
+    write.id = top.m_axi_host_awid;
+    write.address = top.m_axi_host_awaddr;
+    write.beats = top.m_axi_host_awlen + 1u;
+    burst_legal(env_, "host aw", write.address, top.m_axi_host_awlen, top.m_axi_host_awsize,
+                top.m_axi_host_awburst);
+    if (write.id != 0) env_.error("host aw: write id is not 0");
+    for (uint32_t beat = 0; beat < write.beats; ++beat) {
+      const uint64_t address = write.address + 64ull * beat;
+      bool inside = false;
+      for (const auto& region : writable) {
+        if (address >= region.first && address + 64 <= region.second) inside = true;
+      }
+      if (!inside) {
+        std::snprintf(text, sizeof text, "host aw: write to 0x%llx outside every output region",
+                      static_cast<unsigned long long>(address));
+        env_.error(text);
+        break;
+      }
+    }
+    writes_.push_back(write);
+  }
+
+  if (top.m_axi_host_wvalid && wready_) {
+    auto target = std::find_if(writes_.begin(), writes_.end(),
+                               [](const WriteBurst& write) { return write.received < write.beats; });
+    if (target == writes_.end()) {
+      env_.error("host w: beat with no write address");
+    } else {
+      const uint64_t address = target->address + 64ull * target->received;
+      if (top.m_axi_host_wstrb != ~0ull) env_.error("host w: strobes not all high");
+      const bool last = target->received + 1 == target->beats;
+      if (bool(top.m_axi_host_wlast) != last) {
+        std::snprintf(text, sizeof text, "host w: wlast %u on beat %u of %u", top.m_axi_host_wlast,
+                      target->received, target->beats);
+        env_.error(text);
+      }
+      uint8_t data[64];
+      get_wide(top.m_axi_host_wdata, data);
+      if (write_errors.any(address, 64)) {
+        target->error = true;
+      } else {
+        memory.write(address, data, 64);
+      }
+      ++write_beats;
+      ++target->received;
+      if (last) {
+        const uint64_t latency = random.range(1, traffic.host_b_latency_max);
+        responses_.push_back(Response{target->id, static_cast<uint8_t>(target->error ? 2 : 0), env_.now() + latency});
+        writes_.erase(target);
+      }
+    }
+  }
+
+  if (top.m_axi_host_bvalid && top.m_axi_host_bready) responses_.pop_front();
+}
+
+// table memory
+
+void TableMemory::reset() {
+  reads_.clear();
+  ids_.clear();
+  presenting_.reset();
+  ar_check_.reset();
+}
+
+void TableMemory::drive() {
+  Traffic& traffic = env_.traffic;
+  Random& random = env_.random();
+  const bool active = !env_.in_reset;
+  arready_ = active && (traffic.table_fixed_latency || random.chance(traffic.table_arready));
+  *pins_.arready = arready_;
+
+  const bool gap = !traffic.table_fixed_latency && random.chance(traffic.table_rgap);
+  if (!presenting_ && active && !gap) {
+    std::vector<size_t> candidates;
+    std::set<uint32_t> seen;
+    size_t oldest = reads_.size();
+    for (size_t i = 0; i < reads_.size(); ++i) {
+      if (seen.count(reads_[i].id)) continue;
+      seen.insert(reads_[i].id);
+      if (reads_[i].ready_cycle > env_.now()) continue;
+      if (reads_[i].sent > 0 && (!traffic.table_interleave || traffic.table_fixed_latency)) {
+        candidates.assign(1, i);
+        oldest = reads_.size();
+        break;
+      }
+      candidates.push_back(i);
+      if (oldest == reads_.size() || reads_[i].ready_cycle < reads_[oldest].ready_cycle) oldest = i;
+    }
+    if (!candidates.empty()) {
+      if (traffic.table_fixed_latency && oldest < reads_.size()) {
+        presenting_ = oldest;
+      } else {
+        presenting_ = candidates[random.below(static_cast<uint32_t>(candidates.size()))];
+      }
+    }
+  }
+  if (presenting_) {
+    const ReadBurst& burst = reads_[*presenting_];
+    const uint64_t address = burst.address + 64ull * burst.sent;
+    uint8_t data[64];
+    env_.offchip.read(address, data, 64);
+    set_wide(*pins_.rdata, data);
+    *pins_.rvalid = 1;
+    *pins_.rid = burst.id;
+    *pins_.rresp = env_.offchip_errors.response(address);
+    *pins_.rlast = burst.sent + 1 == burst.beats;
+  } else {
+    *pins_.rvalid = 0;
+  }
+}
+
+void TableMemory::sample() {
+  Traffic& traffic = env_.traffic;
+  Random& random = env_.random();
+  char text[200];
+  const std::string name = "tbl" + std::to_string(port_) + " ar";
+  ar_check_.sample(env_, *pins_.arvalid, arready_,
+                   {*pins_.arid, *pins_.araddr, *pins_.arlen, *pins_.arsize, *pins_.arburst});
+  if (*pins_.arvalid && arready_) {
+    ReadBurst burst;
+    burst.id = *pins_.arid;
+    burst.address = *pins_.araddr;
+    burst.beats = *pins_.arlen + 1u;
+    burst.order = order_++;
+    uint64_t ready = env_.now() + (traffic.table_fixed_latency
+                                       ? traffic.table_fixed_cycles
+                                       : random.range(traffic.table_latency_min, traffic.table_latency_max));
+    burst.ready_cycle = ready;
+    burst_legal(env_, name.c_str(), burst.address, *pins_.arlen, *pins_.arsize, *pins_.arburst);
+    if (burst.beats > 16) {
+      std::snprintf(text, sizeof text, "%s: row burst of %u beats", name.c_str(), burst.beats);
+      env_.error(text);
+    }
+    if (ids_.count(burst.id)) {
+      std::snprintf(text, sizeof text, "%s: id %u reused while outstanding", name.c_str(), burst.id);
+      env_.error(text);
+    }
+    if (msm::table_port(burst.address / 64) != port_) {
+      std::snprintf(text, sizeof text, "%s: line 0x%llx belongs to port %u", name.c_str(),
+                    static_cast<unsigned long long>(burst.address / 64), msm::table_port(burst.address / 64));
+      env_.error(text);
+    }
+    ids_.insert(burst.id);
+    ++bursts;
+    reads_.push_back(burst);
+    peak_outstanding = std::max<uint32_t>(peak_outstanding, static_cast<uint32_t>(reads_.size()));
+  }
+  if (presenting_ && *pins_.rready) {
+    ReadBurst& burst = reads_[*presenting_];
+    ++burst.sent;
+    ++beats;
+    if (burst.sent == burst.beats) {
+      ids_.erase(burst.id);
+      reads_.erase(reads_.begin() + static_cast<long>(*presenting_));
+    }
+    presenting_.reset();
+  }
+}
+
+// register port
+
+void RegisterDriver::reset() {
+  current_ = nullptr;
+  b_check_.reset();
+  r_check_.reset();
+}
+
+void RegisterDriver::start(Access* access, bool immediate) {
+  current_ = access;
+  address_sent_ = false;
+  data_sent_ = false;
+  address_delay_ = immediate ? 0 : env_.random().below(3);
+  data_delay_ = immediate ? 0 : env_.random().below(3);
+}
+
+void RegisterDriver::drive(Vmsm_top& top) {
+  const bool active = !env_.in_reset;
+  top.s_axil_awvalid = 0;
+  top.s_axil_wvalid = 0;
+  top.s_axil_arvalid = 0;
+  bready_ = active && env_.random().chance(env_.traffic.axil_ready);
+  rready_ = active && env_.random().chance(env_.traffic.axil_ready);
+  top.s_axil_bready = bready_;
+  top.s_axil_rready = rready_;
+  if (!current_ || !active) return;
+  if (current_->write) {
+    if (!address_sent_) {
+      if (address_delay_) {
+        --address_delay_;
+      } else {
+        top.s_axil_awvalid = 1;
+        top.s_axil_awaddr = current_->address;
+      }
+    }
+    if (!data_sent_) {
+      if (data_delay_) {
+        --data_delay_;
+      } else {
+        top.s_axil_wvalid = 1;
+        top.s_axil_wdata = current_->data;
+        top.s_axil_wstrb = current_->strobe;
+      }
+    }
+  } else if (!address_sent_) {
+    if (address_delay_) {
+      --address_delay_;
+    } else {
+      top.s_axil_arvalid = 1;
+      top.s_axil_araddr = current_->address;
+    }
+  }
+}
+
+void RegisterDriver::sample(Vmsm_top& top) {
+  b_check_.sample(env_, top.s_axil_bvalid, bready_, {top.s_axil_bresp});
+  r_check_.sample(env_, top.s_axil_rvalid, rready_, {top.s_axil_rdata, top.s_axil_rresp});
+  const bool b_fire = top.s_axil_bvalid && bready_;
+  const bool r_fire = top.s_axil_rvalid && rready_;
+  if (!current_) {
+    if (b_fire) env_.error("axil: write response with no write outstanding");
+    if (r_fire) env_.error("axil: read data with no read outstanding");
+    return;
+  }
+  if (current_->write) {
+    if (top.s_axil_awvalid && top.s_axil_awready) address_sent_ = true;
+    if (top.s_axil_wvalid && top.s_axil_wready) data_sent_ = true;
+    if (r_fire) env_.error("axil: read data during a write");
+    if (b_fire) {
+      if (!address_sent_ || !data_sent_) env_.error("axil: write response before address and data");
+      current_->resp = top.s_axil_bresp;
+      current_->done = true;
+      current_ = nullptr;
+    }
+  } else {
+    if (top.s_axil_arvalid && top.s_axil_arready) address_sent_ = true;
+    if (b_fire) env_.error("axil: write response during a read");
+    if (r_fire) {
+      if (!address_sent_) env_.error("axil: read data before the address");
+      current_->resp = top.s_axil_rresp;
+      current_->read_data = top.s_axil_rdata;
+      current_->done = true;
+      current_ = nullptr;
+    }
+  }
+}
+
+// load port
+
+void LoadDriver::reset() {
+  write_ = nullptr;
+  read_ = nullptr;
+  wvalid_ = false;
+  b_check_.reset();
+  r_check_.reset();
+}
+
+void LoadDriver::start(Burst* burst) {
+  if (burst->write) {
+    write_ = burst;
+    aw_sent_ = false;
+    w_sent_ = 0;
+    wvalid_ = false;
+  } else {
+    read_ = burst;
+    ar_sent_ = false;
+    r_received_ = 0;
+  }
+}
+
+void LoadDriver::drive(Vmsm_top& top) {
+  const bool active = !env_.in_reset;
+  Random& random = env_.random();
+  top.s_axi_load_awvalid = 0;
+  top.s_axi_load_arvalid = 0;
+  bready_ = active && random.chance(env_.traffic.load_ready);
+  rready_ = active && random.chance(env_.traffic.load_ready);
+  top.s_axi_load_bready = bready_;
+  top.s_axi_load_rready = rready_;
+  if (!active) {
+    top.s_axi_load_wvalid = 0;
+    return;
+  }
+  if (write_) {
+    if (!aw_sent_) {
+      top.s_axi_load_awvalid = 1;
+      top.s_axi_load_awid = write_->id;
+      top.s_axi_load_awaddr = write_->address;
+      top.s_axi_load_awlen = write_->beats - 1;
+      top.s_axi_load_awsize = write_->size;
+      top.s_axi_load_awburst = write_->burst;
+    }
+    if (w_sent_ < write_->beats) {
+      if (!wvalid_) wvalid_ = random.chance(env_.traffic.load_ready);
+      if (wvalid_) {
+        set_wide(top.s_axi_load_wdata, write_->data[w_sent_].data());
+        top.s_axi_load_wstrb = write_->strobes[w_sent_];
+        top.s_axi_load_wlast = w_sent_ + 1 == write_->beats;
+      }
+    } else {
+      wvalid_ = false;
+    }
+  } else {
+    wvalid_ = false;
+  }
+  top.s_axi_load_wvalid = wvalid_;
+  if (read_ && !ar_sent_) {
+    top.s_axi_load_arvalid = 1;
+    top.s_axi_load_arid = read_->id;
+    top.s_axi_load_araddr = read_->address;
+    top.s_axi_load_arlen = read_->beats - 1;
+    top.s_axi_load_arsize = read_->size;
+    top.s_axi_load_arburst = read_->burst;
+  }
+}
+
+void LoadDriver::sample(Vmsm_top& top) {
+  b_check_.sample(env_, top.s_axi_load_bvalid, bready_, {top.s_axi_load_bid, top.s_axi_load_bresp});
+  std::vector<uint64_t> r_payload = wide_payload(top.s_axi_load_rdata);
+  r_payload.push_back(top.s_axi_load_rid);
+  r_payload.push_back(top.s_axi_load_rresp);
+  r_payload.push_back(top.s_axi_load_rlast);
+  r_check_.sample(env_, top.s_axi_load_rvalid, rready_, r_payload);
+  if (write_) {
+    if (top.s_axi_load_awvalid && top.s_axi_load_awready) aw_sent_ = true;
+    if (wvalid_ && top.s_axi_load_wready) {
+      ++w_sent_;
+      wvalid_ = false;
+    }
+  }
+  if (top.s_axi_load_bvalid && bready_) {
+    if (!write_) {
+      env_.error("load b: response with no write outstanding");
+    } else {
+      if (w_sent_ < write_->beats || !aw_sent_) env_.error("load b: response before the last beat");
+      if (top.s_axi_load_bid != write_->id) env_.error("load b: bid does not match awid");
+      write_->resp = top.s_axi_load_bresp;
+      write_->done = true;
+      write_ = nullptr;
+    }
+  }
+  if (read_ && top.s_axi_load_arvalid && top.s_axi_load_arready) ar_sent_ = true;
+  if (top.s_axi_load_rvalid && rready_) {
+    if (!read_ || !ar_sent_) {
+      env_.error("load r: data with no read outstanding");
+    } else {
+      if (top.s_axi_load_rid != read_->id) env_.error("load r: rid does not match arid");
+      const bool last = r_received_ + 1 == read_->beats;
+      if (bool(top.s_axi_load_rlast) != last) env_.error("load r: rlast on the wrong beat");
+      Line line;
+      get_wide(top.s_axi_load_rdata, line.data());
+      read_->data.push_back(line);
+      read_->beat_resp.push_back(top.s_axi_load_rresp);
+      read_->resp = std::max<uint8_t>(read_->resp, top.s_axi_load_rresp);
+      ++r_received_;
+      if (last) {
+        read_->done = true;
+        read_ = nullptr;
+      }
+    }
+  }
+}
+
+// stream sink
+
+void StreamSink::reset() {
+  expected_.clear();
+  stall_cycles = 0;
+  beat_ = 0;
+  t_check_.reset();
+}
+
+void StreamSink::drive(Vmsm_top& top) {
+  tready_ = !env_.in_reset && !hold && env_.random().chance(env_.traffic.stream_tready);
+  top.m_axis_out_tready = tready_;
+}
+
+void StreamSink::sample(Vmsm_top& top) {
+  std::vector<uint64_t> payload = wide_payload(top.m_axis_out_tdata);
+  payload.push_back(top.m_axis_out_tkeep);
+  payload.push_back(top.m_axis_out_tlast);
+  payload.push_back(top.m_axis_out_tuser);
+  t_check_.sample(env_, top.m_axis_out_tvalid, tready_, payload);
+  if (top.m_axis_out_tvalid && !tready_) ++stall_cycles;
+  if (!(top.m_axis_out_tvalid && tready_)) return;
+  ++beats;
+  char text[300];
+  if (expected_.empty()) {
+    env_.error("stream: beat with no vector expected");
+    return;
+  }
+  const ExpectedPacket& packet = expected_.front();
+  const msm::ExpectedVector& vector = *packet.vector;
+  const uint64_t keep = vector.keep(beat_);
+  const bool last = beat_ + 1 == vector.beats;
+  const uint32_t tuser = msm::tuser_value(packet.tag, vector.poison);
+  if (beat_ == 0) packet_tuser_ = top.m_axis_out_tuser;
+  if (top.m_axis_out_tuser != tuser) {
+    std::snprintf(text, sizeof text, "stream: job %u sample %u position %u beat %u tuser 0x%x, expected 0x%x",
+                  packet.tag, vector.sample, vector.position, beat_, top.m_axis_out_tuser, tuser);
+    env_.error(text);
+  } else if (top.m_axis_out_tuser != packet_tuser_) {
+    env_.error("stream: tuser changed inside a packet");
+  }
+  if (top.m_axis_out_tkeep != keep) {
+    std::snprintf(text, sizeof text, "stream: job %u sample %u position %u beat %u tkeep 0x%llx, expected 0x%llx",
+                  packet.tag, vector.sample, vector.position, beat_,
+                  static_cast<unsigned long long>(top.m_axis_out_tkeep), static_cast<unsigned long long>(keep));
+    env_.error(text);
+  }
+  if (bool(top.m_axis_out_tlast) != last) {
+    std::snprintf(text, sizeof text, "stream: job %u sample %u position %u tlast %u on beat %u of %u", packet.tag,
+                  vector.sample, vector.position, top.m_axis_out_tlast, beat_, vector.beats);
+    env_.error(text);
+  }
+  uint8_t data[64];
+  get_wide(top.m_axis_out_tdata, data);
+  const uint8_t* expected = &vector.data[64ull * beat_];
+  for (int b = 0; b < 64; ++b) {
+    if (data[b] != expected[b]) {
+      uint32_t seen_word;
+      uint32_t expected_word;
+      std::memcpy(&seen_word, data + (b & ~3), 4);
+      std::memcpy(&expected_word, expected + (b & ~3), 4);
+      std::snprintf(text, sizeof text,
+                    "stream: job %u sample %u position %u (table %u, n %u) beat %u byte %d: word 0x%08x, expected "
+                    "0x%08x",
+                    packet.tag, vector.sample, vector.position, vector.table, vector.length, beat_, b & ~3,
+                    seen_word, expected_word);
+      env_.error(text);
+      if (!described_) {
+        described_ = true;
+        env_.describe_bag(packet.copy, vector);
+      }
+      break;
+    }
+  }
+  if (observed_beats_ == 0) std::memcpy(&packet_word_, data, 4);
+  ++beat_;
+  ++observed_beats_;
+  if (print_packets && top.m_axis_out_tlast) {
+    uint32_t expected_word;
+    std::memcpy(&expected_word, vector.data.data(), 4);
+    std::printf("  packet @%llu: %u beats tuser 0x%05x word0 0x%08x | expected job %u sample %u position %u table %u "
+                "n %u: %u beats tuser 0x%05x word0 0x%08x cause 0x%02x\n",
+                static_cast<unsigned long long>(env_.now()), observed_beats_, top.m_axis_out_tuser, packet_word_, packet.tag,
+                vector.sample, vector.position, vector.table, vector.length, vector.beats, tuser, expected_word,
+                vector.cause);
+  }
+  if (top.m_axis_out_tlast) observed_beats_ = 0;
+  if (beat_ == vector.beats || top.m_axis_out_tlast) {
+    beat_ = 0;
+    ++vectors;
+    rows += packet.rows;
+    expected_.pop_front();
+  }
+}
+
+// environment
+
+Env::Env(uint64_t seed, const std::vector<std::string>& plusargs)
+    : registers(model),
+      host(*this),
+      sink(*this),
+      table0(*this, 0),
+      table1(*this, 1),
+      axil(*this),
+      load(*this),
+      tier_lines(32768),
+      random_(seed) {
+  context_ = std::make_unique<VerilatedContext>();
+  std::vector<const char*> argv{"tb"};
+  for (const auto& arg : plusargs) argv.push_back(arg.c_str());
+  context_->commandArgs(static_cast<int>(argv.size()), argv.data());
+  context_->randReset(2);
+  context_->randSeed(static_cast<int>(seed & 0x7FFFFFFF));
+  top_ = std::make_unique<Vmsm_top>(context_.get(), "top");
+  Vmsm_top& t = *top_;
+  table0.bind(TablePins{&t.m_axi_tbl0_arid, &t.m_axi_tbl0_araddr, &t.m_axi_tbl0_arlen, &t.m_axi_tbl0_arsize,
+                                 &t.m_axi_tbl0_arburst, &t.m_axi_tbl0_arvalid, &t.m_axi_tbl0_arready,
+                                 &t.m_axi_tbl0_rid, &t.m_axi_tbl0_rdata, &t.m_axi_tbl0_rresp, &t.m_axi_tbl0_rlast,
+                                 &t.m_axi_tbl0_rvalid, &t.m_axi_tbl0_rready});
+  table1.bind(TablePins{&t.m_axi_tbl1_arid, &t.m_axi_tbl1_araddr, &t.m_axi_tbl1_arlen, &t.m_axi_tbl1_arsize,
+                                 &t.m_axi_tbl1_arburst, &t.m_axi_tbl1_arvalid, &t.m_axi_tbl1_arready,
+                                 &t.m_axi_tbl1_rid, &t.m_axi_tbl1_rdata, &t.m_axi_tbl1_rresp, &t.m_axi_tbl1_rlast,
+                                 &t.m_axi_tbl1_rvalid, &t.m_axi_tbl1_rready});
+  tier.resize(tier_lines);
+  model = msm::ReferenceModel(tier_lines);
+  model.set_table_decoder(msm::decode_table);
+  t.i_clk = 0;
+  t.i_rst_n = 0;
+#if VM_TRACE
+  // port-level waveform on request: +trace=FILE
+  for (const auto& arg : plusargs) {
+    if (arg.rfind("+trace=", 0) == 0) {
+      context_->traceEverOn(true);
+      trace_ = std::make_unique<VerilatedVcdC>();
+      top_->trace(trace_.get(), 1);
+      trace_->open(arg.substr(7).c_str());
+    }
+  }
+#endif
+}
+
+Env::~Env() {
+#if VM_TRACE
+  if (trace_) trace_->close();
+#endif
+  if (top_) top_->final();
+}
+
+void Env::check_reset_outputs() {
+  Vmsm_top& t = *top_;
+  const bool any = t.s_axil_awready || t.s_axil_wready || t.s_axil_bvalid || t.s_axil_arready || t.s_axil_rvalid ||
+                   t.m_axi_host_arvalid || t.m_axi_host_rready || t.m_axi_host_awvalid || t.m_axi_host_wvalid ||
+                   t.m_axi_host_bready || t.m_axi_tbl0_arvalid || t.m_axi_tbl0_rready || t.m_axi_tbl1_arvalid ||
+                   t.m_axi_tbl1_rready || t.s_axi_load_awready || t.s_axi_load_wready || t.s_axi_load_bvalid ||
+                   t.s_axi_load_arready || t.s_axi_load_rvalid || t.m_axis_out_tvalid || t.o_irq;
+  if (any) error("reset: a valid, ready or irq output is high while reset is asserted");
+}
+
+void Env::cycle() {
+  if (cycle_ >= watchdog) {
+    if (cycle_ == watchdog) error("watchdog: test exceeded its cycle budget");
+    throw std::runtime_error("watchdog");
+  }
+  Vmsm_top& t = *top_;
+  host.drive(t);
+  table0.drive();
+  table1.drive();
+  axil.drive(t);
+  load.drive(t);
+  sink.drive(t);
+  t.i_rst_n = in_reset ? 0 : 1;
+  t.i_clk = 0;
+  t.eval();
+  if (in_reset) {
+    // synchronous reset: outputs are defined from the first edge in reset
+    if (reset_cycles_ > 0) check_reset_outputs();
+    ++reset_cycles_;
+  } else {
+    host.sample(t);
+    table0.sample();
+    table1.sample();
+    axil.sample(t);
+    load.sample(t);
+    sink.sample(t);
+  }
+#if VM_TRACE
+  if (trace_) trace_->dump(2 * cycle_);
+#endif
+  t.i_clk = 1;
+  t.eval();
+#if VM_TRACE
+  if (trace_) trace_->dump(2 * cycle_ + 1);
+#endif
+  context_->timeInc(1);
+  ++cycle_;
+}
+
+void Env::run(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles; ++i) cycle();
+}
+
+bool Env::wait_until(const std::function<bool()>& condition, uint64_t limit, const char* what) {
+  for (uint64_t i = 0; i < limit; ++i) {
+    if (condition()) return true;
+    cycle();
+  }
+  if (condition()) return true;
+  error(std::string("timeout waiting for ") + what);
+  throw std::runtime_error("timeout");
+}
+
+void Env::reset_all(uint32_t cycles) {
+  in_reset = true;
+  reset_cycles_ = 0;
+  host.reset();
+  table0.reset();
+  table1.reset();
+  axil.reset();
+  load.reset();
+  sink.reset();
+  registers.reset();
+  jobs.erase(jobs.begin() + static_cast<long>(jobs_done), jobs.end());
+  expected_errors = 0;
+  expected_bags = 0;
+  expected_rows_on = 0;
+  expected_rows_off = 0;
+  expected_log.clear();
+  log_seen.clear();
+  staged_jobs = 0;
+  rows_uncertain = false;
+  for (TableMemory* port : {&table0, &table1}) {
+    port->beats = 0;
+    port->bursts = 0;
+  }
+  run(cycles);
+  in_reset = false;
+  reset_release_ = cycle_;
+}
+
+void Env::reset_block_alone(uint32_t cycles) {
+  if (host.outstanding() || table0.outstanding() || table1.outstanding() || axil.busy() || load.busy()) {
+    error("reset alone: a transaction is outstanding on a port");
+  }
+  reset_all(cycles);
+}
+
+uint8_t Env::write(uint32_t address, uint32_t data, uint8_t strobe) {
+  RegisterDriver::Access access;
+  access.write = true;
+  access.address = address;
+  access.data = data;
+  access.strobe = strobe;
+  axil.start(&access);
+  wait_until([&] { return access.done; }, 20000, "register write response");
+  return access.resp;
+}
+
+uint32_t Env::read(uint32_t address, uint8_t* resp) {
+  RegisterDriver::Access access;
+  access.address = address;
+  axil.start(&access);
+  wait_until([&] { return access.done; }, 20000, "register read data");
+  if (resp) *resp = access.resp;
+  return access.read_data;
+}
+
+uint8_t Env::write_checked(uint32_t address, uint32_t data, uint8_t strobe) {
+  const uint8_t predicted = registers.write(address, data, strobe);
+  const uint8_t seen = write(address, data, strobe);
+  if (seen == predicted) return seen;
+  if (predicted == msm::reg::kSlvErr && seen == msm::reg::kOkay) {
+    // a job may have completed since the consumer index was last read,
+    // freeing the entry or copy: accept only if it did
+    poll_consumer();
+    if (registers.write(address, data, strobe) == msm::reg::kOkay) return seen;
+  }
+  char text[160];
+  std::snprintf(text, sizeof text, "register write 0x%04x <- 0x%08x strobe %x: response %u, expected %u", address,
+                data, strobe, seen, predicted);
+  error(text);
+  return seen;
+}
+
+void Env::read_checked(uint32_t address) {
+  std::optional<uint32_t> expected;
+  const uint8_t predicted = registers.read(address, expected);
+  uint8_t resp = 0;
+  const uint32_t data = read(address, &resp);
+  char text[160];
+  if (resp != predicted) {
+    std::snprintf(text, sizeof text, "register read 0x%04x: response %u, expected %u", address, resp, predicted);
+    error(text);
+  }
+  if (expected && data != *expected) {
+    std::snprintf(text, sizeof text, "register read 0x%04x: 0x%08x, expected 0x%08x", address, data, *expected);
+    error(text);
+  }
+}
+
+bool Env::commit_map(unsigned copy, unsigned table, const msm::MapEntry& entry, bool expect_ok) {
+  poll_consumer();
+  write_checked(msm::reg::kMapMeta, msm::encode_map_meta(entry));
+  const auto words = msm::encode_map_word(entry);
+  for (unsigned w = 0; w < msm::reg::kStageWords; ++w) write_checked(msm::reg::kMapStage + 4 * w, words[w]);
+  const uint32_t command = table | (copy << 8) | msm::reg::kMapCmdWrite;
+  const uint8_t resp = write_checked(msm::reg::kMapCmd, command);
+  if (expect_ok && resp != msm::reg::kOkay) error("map commit refused");
+  return resp == msm::reg::kOkay;
+}
+
+uint8_t Env::load_write(uint32_t address, const std::vector<Line>& data, const std::vector<uint64_t>& strobes,
+                        uint32_t size, uint32_t burst_type) {
+  LoadDriver::Burst burst;
+  burst.write = true;
+  burst.id = random_.below(256);
+  burst.address = address;
+  burst.beats = static_cast<uint32_t>(data.size());
+  burst.size = size;
+  burst.burst = burst_type;
+  burst.data = data;
+  burst.strobes = strobes;
+  load.start(&burst);
+  wait_until([&] { return burst.done; }, 200000, "load write response");
+  if (size == 6 && burst_type == 1) {
+    for (uint32_t beat = 0; beat < burst.beats; ++beat) {
+      const uint64_t line = (address & ~63ull) / 64 + beat;
+      if (line < tier_lines && burst.resp != msm::reg::kSlvErr) {
+        tier.write_line(static_cast<uint32_t>(line), data[beat].data(), strobes[beat]);
+      }
+    }
+  }
+  return burst.resp;
+}
+
+uint8_t Env::load_read(uint32_t address, uint32_t beats, std::vector<Line>& data, uint32_t size,
+                       uint32_t burst_type) {
+  LoadDriver::Burst burst;
+  burst.id = random_.below(256);
+  burst.address = address;
+  burst.beats = beats;
+  burst.size = size;
+  burst.burst = burst_type;
+  load.start(&burst);
+  wait_until([&] { return burst.done; }, 200000, "load read data");
+  data = burst.data;
+  return burst.resp;
+}
+
+void Env::load_lines(uint32_t first_line, const std::vector<Line>& lines) {
+  size_t done = 0;
+  while (done < lines.size()) {
+    const uint32_t line = first_line + static_cast<uint32_t>(done);
+    const uint32_t room = 64 - (line % 64);
+    const size_t count = std::min<size_t>(room, lines.size() - done);
+    std::vector<Line> chunk(lines.begin() + static_cast<long>(done), lines.begin() + static_cast<long>(done + count));
+    const uint8_t resp = load_write(line * 64, chunk, std::vector<uint64_t>(count, ~0ull));
+    if (resp != msm::reg::kOkay) error("load write of tier lines refused");
+    done += count;
+  }
+}
+
+unsigned Env::submit(const msm::JobDesc& job, bool advance) {
+  auto record = std::make_unique<JobRecord>();
+  record->result = model.run_job(job, memories());
+  for (const auto& fault : model.faults) error("test construction: " + fault);
+  model.faults.clear();
+  msm::JobResult& result = record->result;
+  const msm::JobDesc& desc = result.desc;
+  for (uint64_t line : result.read_lines) host.readable_lines.insert(line);
+
+  if (desc.memory_mode && !result.aborted) {
+    const uint64_t out_bytes = 64ull * result.total_beats();
+    const uint64_t bitmap_bytes = result.bitmap().size();
+    if (out_bytes) host.writable.push_back({desc.out_addr, desc.out_addr + out_bytes});
+    if (bitmap_bytes) host.writable.push_back({desc.bitmap_addr, desc.bitmap_addr + bitmap_bytes});
+    if (host.write_errors.any(desc.out_addr, out_bytes) || host.write_errors.any(desc.bitmap_addr, bitmap_bytes)) {
+      record->write_error = true;
+      result.err |= msm::kCauseOutResp;
+      result.log.push_back(msm::LogEntry{msm::LogSource::kOutput, desc.tag, 0, 0, msm::kCauseOutResp});
+    }
+  }
+  if (!desc.memory_mode) {
+    for (const auto& vector : result.vectors) sink.expect(ExpectedPacket{desc.tag, vector.length, &vector, desc.copy});
+  }
+  expected_log.insert(expected_log.end(), result.log.begin(), result.log.end());
+  expected_errors += result.log.size();
+  expected_bags += result.vectors.size();
+  expected_rows_on += result.stats.rows_onchip;
+  expected_rows_off += result.stats.rows_offchip;
+  for (const auto& vector : result.vectors) {
+    if (vector.cause & msm::kCauseCsrResp) rows_uncertain = true;
+  }
+
+  record->entry = (registers.producer() + staged_jobs) & 63;
+  const msm::DescriptorWords words = msm::encode_job(job);
+  for (unsigned w = 0; w < 16; ++w) write_checked(msm::reg::kRing + 64 * record->entry + 4 * w, words[w]);
+  jobs.push_back(std::move(record));
+  ++staged_jobs;
+  if (advance) advance_producer();
+  return jobs.back()->entry;
+}
+
+void Env::advance_producer() {
+  const uint32_t next = (registers.producer() + staged_jobs) & 0x7F;
+  write_checked(msm::reg::kRingProd, next);
+  staged_jobs = 0;
+}
+
+void Env::complete_through(uint32_t consumer) {
+  char text[200];
+  while (registers.consumer() != consumer) {
+    if (jobs_done >= jobs.size()) {
+      error("RING_CONS advanced past the last submitted job");
+      registers.set_consumer(consumer);
+      return;
+    }
+    JobRecord& job = *jobs[jobs_done];
+    const msm::JobResult& result = job.result;
+    const uint32_t status = read(msm::reg::kJobStatus + 4 * job.entry);
+    const uint32_t expected = msm::job_status_value(result.desc.tag, result.err);
+    if (status != expected) {
+      std::snprintf(text, sizeof text, "job %u (entry %u): JOB_STATUS 0x%08x, expected 0x%08x", result.desc.tag,
+                    job.entry, status, expected);
+      error(text);
+    }
+    if (result.desc.memory_mode && !result.aborted) {
+      uint64_t beat = 0;
+      for (const auto& vector : result.vectors) {
+        for (uint32_t b = 0; b < vector.beats; ++b, ++beat) {
+          const uint64_t address = result.desc.out_addr + 64 * beat;
+          if (host.write_errors.any(address, 64)) continue;
+          uint8_t data[64];
+          host.memory.read(address, data, 64);
+          if (std::memcmp(data, &vector.data[64ull * b], 64) != 0) {
+            std::snprintf(text, sizeof text, "job %u memory vector sample %u position %u beat %u differs at 0x%llx",
+                          result.desc.tag, vector.sample, vector.position, b,
+                          static_cast<unsigned long long>(address));
+            error(text);
+          }
+        }
+      }
+      const std::vector<uint8_t> bitmap = result.bitmap();
+      for (size_t line = 0; line < bitmap.size(); line += 64) {
+        if (host.write_errors.any(result.desc.bitmap_addr + line, 64)) continue;
+        uint8_t data[64];
+        host.memory.read(result.desc.bitmap_addr + line, data, 64);
+        if (std::memcmp(data, &bitmap[line], 64) != 0) {
+          for (int b = 0; b < 64; ++b) {
+            if (data[b] != bitmap[line + b]) {
+              std::snprintf(text, sizeof text, "job %u poison bitmap byte %llu: 0x%02x, expected 0x%02x",
+                            result.desc.tag, static_cast<unsigned long long>(line + b), data[b], bitmap[line + b]);
+              error(text);
+              break;
+            }
+          }
+        }
+      }
+    }
+    job.completed = true;
+    ++jobs_done;
+    registers.complete_job();
+  }
+}
+
+void Env::poll_consumer() {
+  const uint32_t consumer = read(msm::reg::kRingCons) & 0x7F;
+  complete_through(consumer);
+}
+
+bool Env::wait_jobs(uint64_t limit) {
+  const uint64_t start = cycle_;
+  while (jobs_done < jobs.size()) {
+    if (cycle_ - start > limit) {
+      char text[160];
+      std::snprintf(text, sizeof text, "jobs did not complete: %zu of %zu done, RING_CONS %u", jobs_done,
+                    jobs.size(), registers.consumer());
+      error(text);
+      return false;
+    }
+    run(64);
+    poll_consumer();
+  }
+  if (sink.pending()) error("stream: vectors still expected after every job completed");
+  return true;
+}
+
+void Env::drain_error_log() {
+  const uint32_t count = read(msm::reg::kErrlogCount);
+  if (count > msm::reg::kLogEntries) error("ERRLOG_COUNT above the log depth");
+  for (uint32_t i = 0; i < count && i < msm::reg::kLogEntries; ++i) {
+    const uint32_t head0 = read(msm::reg::kErrlogHead0);
+    const uint32_t head1 = read(msm::reg::kErrlogHead1);
+    log_seen.push_back(msm::decode_log(head0, head1));
+    write(msm::reg::kErrlogPop, 1);
+  }
+}
+
+void Env::check_error_log() {
+  char text[200];
+  drain_error_log();
+  const uint32_t overflow = read(msm::reg::kErrlogOverflow);
+  const uint64_t total = expected_log.size();
+  if (log_seen.size() + overflow != total) {
+    std::snprintf(text, sizeof text, "error log: %zu entries read and %u dropped, expected %llu in all",
+                  log_seen.size(), overflow, static_cast<unsigned long long>(total));
+    error(text);
+  }
+  // bag entries in output order, the rest matched as a set
+  std::vector<msm::LogEntry> remaining = expected_log;
+  size_t bag_cursor = 0;
+  for (const auto& entry : log_seen) {
+    auto match = std::find_if(remaining.begin(), remaining.end(),
+                              [&](const msm::LogEntry& expected) { return expected.accepts(entry); });
+    if (match == remaining.end()) {
+      std::snprintf(text, sizeof text, "error log entry tag %u sample %u table %u cause 0x%02x not expected",
+                    entry.tag, entry.sample, entry.table, entry.cause);
+      error(text);
+      continue;
+    }
+    if (match->source == msm::LogSource::kBag) {
+      size_t position = 0;
+      for (auto it = expected_log.begin(); it != expected_log.end(); ++it) {
+        if (it->source == msm::LogSource::kBag) {
+          if (it->accepts(entry)) break;
+          ++position;
+        }
+      }
+      if (position < bag_cursor) error("error log: poisoned-bag entries out of output order");
+      bag_cursor = position;
+    }
+    remaining.erase(match);
+  }
+  if (overflow == 0 && !remaining.empty()) {
+    const auto& entry = remaining.front();
+    std::snprintf(text, sizeof text, "error log misses %zu entries, first: tag %u sample %u table %u cause 0x%02x",
+                  remaining.size(), entry.tag, entry.sample, entry.table, entry.cause);
+    error(text);
+  }
+  if (read(msm::reg::kErrlogCount) != 0) error("error log not empty after popping every entry");
+  expected_log.clear();
+  log_seen.clear();
+}
+
+void Env::check_counters() {
+  char text[200];
+  auto expect = [&](uint32_t address, uint64_t value, const char* name) {
+    const uint32_t seen = read(address);
+    if (seen != static_cast<uint32_t>(value)) {
+      std::snprintf(text, sizeof text, "counter %s = %u, expected %llu", name, seen,
+                    static_cast<unsigned long long>(value));
+      error(text);
+    }
+  };
+  expect(msm::reg::kBags, expected_bags, "BAGS");
+  expect(msm::reg::kTbl0Beats, table0.beats, "TBL0_BEATS");
+  expect(msm::reg::kTbl1Beats, table1.beats, "TBL1_BEATS");
+  expect(msm::reg::kErrors, expected_errors, "ERRORS");
+  expect(msm::reg::kOutStall, sink.stall_cycles, "OUT_STALL");
+  const uint64_t before = since_reset();
+  const uint32_t cycles = read(msm::reg::kCycles);
+  if (cycles < before || cycles > since_reset()) {
+    std::snprintf(text, sizeof text, "CYCLES %u outside %llu..%llu", cycles, static_cast<unsigned long long>(before),
+                  static_cast<unsigned long long>(since_reset()));
+    error(text);
+  }
+  // rows of a bag whose CSR read failed may or may not be dispatched
+  if (!rows_uncertain) {
+    expect(msm::reg::kOnRows, expected_rows_on, "ON_ROWS");
+    expect(msm::reg::kOffRows, expected_rows_off, "OFF_ROWS");
+    expect(msm::reg::kMerges, expected_rows_off - table0.bursts - table1.bursts, "MERGES");
+  } else {
+    const uint32_t off_rows = read(msm::reg::kOffRows);
+    expect(msm::reg::kMerges, off_rows - table0.bursts - table1.bursts, "MERGES");
+  }
+}
+
+void Env::describe_bag(unsigned copy, const msm::ExpectedVector& vector) {
+  const msm::MapEntry& entry = model.map(copy, vector.table);
+  std::printf("  bag of table %u (copy %u, D %u, %u ranges):", vector.table, copy, entry.dim, entry.count);
+  for (uint32_t index : vector.indices) {
+    const msm::RowLookup row = model.lookup(entry, index);
+    std::printf(" %u:%s%llx%s", index, row.tier == msm::Tier::kOnChip ? "on@" : "off@",
+                static_cast<unsigned long long>(row.line), row.address_error ? "!" : "");
+  }
+  std::printf("\n  ranges:");
+  for (uint32_t r = 0; r < entry.count; ++r) {
+    std::printf(" [..%u %s base 0x%llx stride %u fmt %u]", entry.ranges[r].last_row,
+                entry.ranges[r].tier == msm::Tier::kOnChip ? "on" : "off",
+                static_cast<unsigned long long>(entry.ranges[r].base), entry.ranges[r].stride,
+                static_cast<unsigned>(entry.ranges[r].format));
+  }
+  std::printf("\n");
+}
+
+void Env::check_idle() {
+  const uint32_t status = read(msm::reg::kStatus);
+  if (!(status & msm::reg::kStatusIdle)) error("STATUS.idle is 0 after every job completed");
+}
+
+}  // namespace tb

@@ -1,0 +1,398 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <optional>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vmsm_top.h"
+#include "msm_model.h"
+#include "msm_regs_model.h"
+#include "msm_spec.h"
+#include "verilated.h"
+#if VM_TRACE
+#include "verilated_vcd_c.h"
+#endif
+
+namespace tb {
+
+using Line = std::array<uint8_t, 64>;
+
+class Env;
+
+class Random {
+ public:
+  explicit Random(uint64_t seed) : engine_(seed) {}
+  uint64_t next() { return engine_(); }
+  uint32_t below(uint32_t bound) { return bound ? static_cast<uint32_t>(engine_() % bound) : 0; }
+  uint32_t range(uint32_t low, uint32_t high) { return low + below(high - low + 1); }
+  bool chance(double probability) {
+    return std::uniform_real_distribution<double>(0.0, 1.0)(engine_) < probability;
+  }
+
+ private:
+  std::mt19937_64 engine_;
+};
+
+// knobs of the memory models and the stream sink
+struct Traffic {
+  uint32_t host_latency_min = 4;
+  uint32_t host_latency_max = 40;
+  double host_arready = 0.7;
+  double host_rgap = 0.2;
+  double host_awready = 0.7;
+  double host_wready = 0.7;
+  uint32_t host_b_latency_max = 20;
+  bool host_interleave = true;
+
+  uint32_t table_latency_min = 10;
+  uint32_t table_latency_max = 200;
+  double table_arready = 0.8;
+  double table_rgap = 0.15;
+  bool table_interleave = true;
+  bool table_fixed_latency = false;
+  uint32_t table_fixed_cycles = 400;
+
+  double stream_tready = 0.8;
+  double axil_ready = 0.8;
+  double load_ready = 0.8;
+};
+
+// fails a test with a message; counts messages and prints the first few
+class Reporter {
+ public:
+  void error(uint64_t cycle, const std::string& message);
+  void note(const std::string& message);
+  uint32_t errors() const { return errors_; }
+  void reset() { errors_ = 0; }
+  uint32_t shown = 25;
+
+ private:
+  uint32_t errors_ = 0;
+};
+
+// checks that a channel driven by the block holds valid and payload until ready
+class StabilityCheck {
+ public:
+  explicit StabilityCheck(std::string name) : name_(std::move(name)) {}
+  void sample(Env& env, bool valid, bool ready, const std::vector<uint64_t>& payload);
+  void reset() { held_ = false; }
+
+ private:
+  std::string name_;
+  bool held_ = false;
+  std::vector<uint64_t> payload_;
+};
+
+struct ReadBurst {
+  uint32_t id = 0;
+  uint64_t address = 0;
+  uint32_t beats = 0;
+  uint32_t sent = 0;
+  uint64_t ready_cycle = 0;
+  uint64_t order = 0;
+};
+
+// host memory behind m_axi_host: job tables, CSR arrays, output regions
+class HostMemory {
+ public:
+  explicit HostMemory(Env& env) : env_(env), ar_check_("host ar"), aw_check_("host aw"), w_check_("host w") {}
+  void reset();
+  void drive(Vmsm_top& top);
+  void sample(Vmsm_top& top);
+
+  msm::SparseMemory memory{0};
+  msm::ErrorMap read_errors;
+  msm::ErrorMap write_errors;
+  // 64-byte lines the block may read and regions it may write
+  std::set<uint64_t> readable_lines;
+  std::set<uint64_t> lines_read;
+  std::vector<std::pair<uint64_t, uint64_t>> writable;
+  uint64_t outstanding() const { return reads_.size() + writes_.size() + responses_.size(); }
+  uint64_t read_beats = 0;
+  uint64_t write_beats = 0;
+
+ private:
+  struct WriteBurst {
+    uint32_t id = 0;
+    uint64_t address = 0;
+    uint32_t beats = 0;
+    uint32_t received = 0;
+    bool error = false;
+  };
+  struct Response {
+    uint32_t id;
+    uint8_t resp;
+    uint64_t ready_cycle;
+  };
+  Env& env_;
+  std::vector<ReadBurst> reads_;
+  std::deque<WriteBurst> writes_;
+  std::deque<Response> responses_;
+  std::optional<size_t> presenting_;
+  bool arready_ = false;
+  bool awready_ = false;
+  bool wready_ = false;
+  uint64_t order_ = 0;
+  StabilityCheck ar_check_;
+  StabilityCheck aw_check_;
+  StabilityCheck w_check_;
+};
+
+struct TablePins {
+  CData* arid;
+  QData* araddr;
+  CData* arlen;
+  CData* arsize;
+  CData* arburst;
+  CData* arvalid;
+  CData* arready;
+  CData* rid;
+  VlWide<16>* rdata;
+  CData* rresp;
+  CData* rlast;
+  CData* rvalid;
+  CData* rready;
+};
+
+// one off-chip table port; both ports read the same off-chip memory
+class TableMemory {
+ public:
+  TableMemory(Env& env, unsigned port) : env_(env), port_(port), ar_check_("tbl" + std::to_string(port) + " ar") {}
+  void bind(const TablePins& pins) { pins_ = pins; }
+  void reset();
+  void drive();
+  void sample();
+  uint64_t outstanding() const { return reads_.size(); }
+
+  uint64_t beats = 0;
+  uint64_t bursts = 0;
+  uint32_t peak_outstanding = 0;
+
+ private:
+  Env& env_;
+  unsigned port_;
+  TablePins pins_{};
+  std::vector<ReadBurst> reads_;
+  std::set<uint32_t> ids_;
+  std::optional<size_t> presenting_;
+  bool arready_ = false;
+  uint64_t order_ = 0;
+  StabilityCheck ar_check_;
+};
+
+// AXI4-Lite manager on the register port, one access at a time
+class RegisterDriver {
+ public:
+  explicit RegisterDriver(Env& env) : env_(env), b_check_("axil b"), r_check_("axil r") {}
+  struct Access {
+    bool write = false;
+    uint32_t address = 0;
+    uint32_t data = 0;
+    uint8_t strobe = 0xF;
+    bool done = false;
+    uint8_t resp = 0;
+    uint32_t read_data = 0;
+  };
+  void reset();
+  void start(Access* access, bool immediate = false);
+  bool busy() const { return current_ != nullptr; }
+  void drive(Vmsm_top& top);
+  void sample(Vmsm_top& top);
+
+ private:
+  Env& env_;
+  Access* current_ = nullptr;
+  bool address_sent_ = false;
+  bool data_sent_ = false;
+  uint32_t address_delay_ = 0;
+  uint32_t data_delay_ = 0;
+  bool bready_ = false;
+  bool rready_ = false;
+  StabilityCheck b_check_;
+  StabilityCheck r_check_;
+};
+
+// AXI4 manager on the load port
+class LoadDriver {
+ public:
+  explicit LoadDriver(Env& env) : env_(env), b_check_("load b"), r_check_("load r") {}
+  struct Burst {
+    bool write = false;
+    uint32_t id = 0;
+    uint32_t address = 0;
+    uint32_t beats = 1;
+    uint32_t size = 6;
+    uint32_t burst = 1;
+    std::vector<Line> data;
+    std::vector<uint64_t> strobes;
+    bool done = false;
+    uint8_t resp = 0;
+    std::vector<uint8_t> beat_resp;
+  };
+  void reset();
+  void start(Burst* burst);
+  bool busy() const { return write_ != nullptr || read_ != nullptr; }
+  void drive(Vmsm_top& top);
+  void sample(Vmsm_top& top);
+
+ private:
+  Env& env_;
+  Burst* write_ = nullptr;
+  Burst* read_ = nullptr;
+  bool aw_sent_ = false;
+  uint32_t w_sent_ = 0;
+  bool ar_sent_ = false;
+  uint32_t r_received_ = 0;
+  bool bready_ = false;
+  bool rready_ = false;
+  bool wvalid_ = false;
+  StabilityCheck b_check_;
+  StabilityCheck r_check_;
+};
+
+struct ExpectedPacket {
+  uint32_t tag = 0;
+  uint32_t rows = 0;
+  const msm::ExpectedVector* vector = nullptr;
+  unsigned copy = 0;
+};
+
+// AXI4-Stream sink with random backpressure and the vector scoreboard
+class StreamSink {
+ public:
+  explicit StreamSink(Env& env) : env_(env), t_check_("stream") {}
+  void reset();
+  void drive(Vmsm_top& top);
+  void sample(Vmsm_top& top);
+  void expect(const ExpectedPacket& packet) { expected_.push_back(packet); }
+  size_t pending() const { return expected_.size(); }
+  bool hold = false;
+  bool print_packets = false;
+  uint64_t stall_cycles = 0;
+  uint64_t vectors = 0;
+  uint64_t rows = 0;
+  uint64_t beats = 0;
+
+ private:
+  Env& env_;
+  std::deque<ExpectedPacket> expected_;
+  uint32_t beat_ = 0;
+  uint32_t packet_tuser_ = 0;
+  uint32_t packet_word_ = 0;
+  bool described_ = false;
+  uint32_t observed_beats_ = 0;
+  bool tready_ = false;
+  StabilityCheck t_check_;
+};
+
+// a submitted job and what the model expects of it
+struct JobRecord {
+  msm::JobResult result;
+  unsigned entry = 0;
+  bool completed = false;
+  bool write_error = false;
+};
+
+class Env {
+ public:
+  Env(uint64_t seed, const std::vector<std::string>& plusargs);
+  ~Env();
+
+  // clock and reset
+  void cycle();
+  void run(uint64_t cycles);
+  bool wait_until(const std::function<bool()>& condition, uint64_t limit, const char* what);
+  void reset_all(uint32_t cycles = 8);
+  void reset_block_alone(uint32_t cycles = 8);
+  uint64_t now() const { return cycle_; }
+  uint64_t since_reset() const { return cycle_ - reset_release_; }
+
+  // register port
+  uint8_t write(uint32_t address, uint32_t data, uint8_t strobe = 0xF);
+  uint32_t read(uint32_t address, uint8_t* resp = nullptr);
+  // a write whose response the register model predicts; any mismatch fails
+  uint8_t write_checked(uint32_t address, uint32_t data, uint8_t strobe = 0xF);
+  void read_checked(uint32_t address);
+
+  // placement map and tier
+  bool commit_map(unsigned copy, unsigned table, const msm::MapEntry& entry, bool expect_ok = true);
+  void load_lines(uint32_t first_line, const std::vector<Line>& lines);
+  uint8_t load_write(uint32_t address, const std::vector<Line>& data, const std::vector<uint64_t>& strobes,
+                     uint32_t size = 6, uint32_t burst = 1);
+  uint8_t load_read(uint32_t address, uint32_t beats, std::vector<Line>& data, uint32_t size = 6,
+                    uint32_t burst = 1);
+
+  // jobs
+  unsigned submit(const msm::JobDesc& job, bool advance = true);
+  void advance_producer();
+  bool wait_jobs(uint64_t limit = 2000000);
+  void poll_consumer();
+  void drain_error_log();
+  void check_error_log();
+  void check_counters();
+  void check_idle();
+  void describe_bag(unsigned copy, const msm::ExpectedVector& vector);
+
+  Vmsm_top& top() { return *top_; }
+  Random& random() { return random_; }
+  Traffic traffic;
+  Reporter reporter;
+  msm::ReferenceModel model;
+  msm::RegisterModel registers;
+  HostMemory host;
+  msm::SparseMemory offchip{0};
+  msm::ErrorMap offchip_errors;
+  msm::TierImage tier;
+  StreamSink sink;
+  TableMemory table0;
+  TableMemory table1;
+  RegisterDriver axil;
+  LoadDriver load;
+
+  std::vector<std::unique_ptr<JobRecord>> jobs;
+  size_t jobs_done = 0;
+  uint32_t staged_jobs = 0;
+  uint32_t tier_lines;
+  bool in_reset = false;
+  uint64_t watchdog = 3000000;
+
+  // counter base values since the last reset
+  uint64_t expected_errors = 0;
+  uint64_t expected_bags = 0;
+  uint64_t expected_rows_on = 0;
+  uint64_t expected_rows_off = 0;
+  bool rows_uncertain = false;
+  std::vector<msm::LogEntry> expected_log;
+  std::vector<msm::LogEntry> log_seen;
+
+  msm::ModelMemories memories() const {
+    return msm::ModelMemories{&host.memory, &host.read_errors, &offchip, &offchip_errors, &tier};
+  }
+  void error(const std::string& message) { reporter.error(cycle_, message); }
+
+ private:
+  void check_reset_outputs();
+  void complete_through(uint32_t consumer);
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vmsm_top> top_;
+#if VM_TRACE
+  std::unique_ptr<VerilatedVcdC> trace_;
+#endif
+  Random random_;
+  uint64_t cycle_ = 0;
+  uint64_t reset_release_ = 0;
+  uint32_t reset_cycles_ = 0;
+};
+
+void set_wide(VlWide<16>& wide, const uint8_t* bytes);
+void get_wide(const VlWide<16>& wide, uint8_t* bytes);
+
+}  // namespace tb

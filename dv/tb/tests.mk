@@ -1,0 +1,64 @@
+# Testbench and reference-model targets. Included from the top-level Makefile,
+# run from the repository root.
+
+DV_DIR ?= dv
+DV_BUILD ?= $(BUILD)/tb
+DV_SEED ?= 1
+DV_RANDOM_SEEDS ?= 2 3 4 5 6 7 8 9 10 11 12 13
+DV_JOBS ?= 8
+DV_PERF_TESTS := perf_offchip perf_offchip_full_credit perf_mixed perf_mixed_full_credit
+DV_RTL_FILES := -f rtl/msm_top.f -f rtl/macros/macros.f
+
+DV_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -ffp-contract=off
+DV_MODEL_SRC := $(addprefix $(DV_DIR)/model/,msm_fp.cpp msm_memory.cpp msm_model.cpp msm_regs_model.cpp \
+	msm_sched_model.cpp msm_spec.cpp)
+DV_TB_SRC := $(addprefix $(DV_DIR)/tb/,tb_main.cpp tb_env.cpp tb_workload.cpp tb_tests.cpp)
+DV_HEADERS := $(wildcard $(DV_DIR)/model/*.h $(DV_DIR)/tb/*.h)
+
+DV_VERILATOR_FLAGS := --cc --exe --build --assert -Wno-fatal --x-assign unique --x-initial unique \
+	--top-module msm_top -j $(DV_JOBS) -CFLAGS "$(DV_CXXFLAGS) -I$(abspath $(DV_DIR))/model -I$(abspath $(DV_DIR))/tb"
+
+.PHONY: dv-model-test dv-build dv-test dv-perf dv-clean dv-trace-build
+
+$(DV_BUILD)/model_test: $(DV_MODEL_SRC) $(DV_DIR)/model/msm_model_test.cpp $(DV_HEADERS) sw/msm_regs.h
+	@mkdir -p $(DV_BUILD)
+	$(CXX) $(DV_CXXFLAGS) -I$(DV_DIR)/model -Isw $(DV_MODEL_SRC) $(DV_DIR)/model/msm_model_test.cpp -o $@
+
+dv-model-test: $(DV_BUILD)/model_test
+	$(DV_BUILD)/model_test
+
+$(DV_BUILD)/obj/tb: $(DV_MODEL_SRC) $(DV_TB_SRC) $(DV_HEADERS) $(filter %.sv %.v,$(shell cat rtl/msm_top.f rtl/macros/macros.f 2>/dev/null))
+	@mkdir -p $(DV_BUILD)
+	verilator $(DV_VERILATOR_FLAGS) -Mdir $(DV_BUILD)/obj -o tb $(DV_RTL_FILES) \
+		$(abspath $(DV_TB_SRC) $(DV_MODEL_SRC)) > $(DV_BUILD)/verilate.log 2>&1 || \
+		{ tail -40 $(DV_BUILD)/verilate.log; exit 1; }
+
+dv-build: $(DV_BUILD)/obj/tb
+
+# port-level waveforms: run $(DV_BUILD)/obj_trace/tb +test=NAME +trace=FILE.vcd
+dv-trace-build:
+	@mkdir -p $(DV_BUILD)
+	verilator $(DV_VERILATOR_FLAGS) --trace -Mdir $(DV_BUILD)/obj_trace -o tb $(DV_RTL_FILES) \
+		$(abspath $(DV_TB_SRC) $(DV_MODEL_SRC)) > $(DV_BUILD)/verilate_trace.log 2>&1 || \
+		{ tail -40 $(DV_BUILD)/verilate_trace.log; exit 1; }
+
+# every test in its own process, all of them in parallel, then one summary;
+# the random tests also run on further seeds
+dv-test: dv-build
+	@mkdir -p $(DV_BUILD)/logs
+	@rm -f $(DV_BUILD)/logs/*.log
+	@{ for test in $$($(DV_BUILD)/obj/tb --list); do echo "$$test $(DV_SEED)"; done; \
+	   for test in $$($(DV_BUILD)/obj/tb --list | grep '^random_'); do \
+	     for seed in $(DV_RANDOM_SEEDS); do echo "$$test $$seed"; done; done; } | \
+	 xargs -P $(DV_JOBS) -n 2 sh -c '$(DV_BUILD)/obj/tb +test=$$0 +seed=$$1 +verilator+rand+reset+2 \
+	   > $(DV_BUILD)/logs/$$0.$$1.log 2>&1; grep -h -E "^(PASS|FAIL) |PERF" $(DV_BUILD)/logs/$$0.$$1.log'
+	@$(DV_DIR)/tb/summary.sh $(DV_BUILD)/logs $(DV_DIR)/tests/known_failures.txt
+
+dv-perf: dv-build
+	@mkdir -p $(DV_BUILD)/logs
+	@for test in $(DV_PERF_TESTS); do \
+		$(DV_BUILD)/obj/tb +test=$$test +seed=$(DV_SEED) +verilator+rand+reset+2 | tee $(DV_BUILD)/logs/$$test.log \
+		| grep -E "^(PASS|FAIL) |PERF"; done
+
+dv-clean:
+	rm -rf $(DV_BUILD)
