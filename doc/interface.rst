@@ -1113,7 +1113,10 @@ changes the number or order of vectors.
      - ``csr_resp``
      - a beat carrying ``offsets[s]``, ``offsets[s+1]``, or an index or
        weight of the bag has a response other than OKAY
-     - bag poisoned
+     - bag poisoned; an offsets error reads none of its indices, and an
+       index or weight error leaves out only the rows whose index or weight
+       came in that beat, so the bag's other rows are read as usual and their
+       own causes join the bag's
    * - 5
      - ``tlist_resp``
      - a table-list beat has a response other than OKAY
