@@ -48,3 +48,22 @@ synth-unit:
 	set -o pipefail; $(GATESYN) tools/synth.tcl $(UNIT) $(SYNTH_DIR)/$(UNIT) syn/msm_unit.sdc \
 	  $(UNIT_F) $(SYNTH_LIB_DIR) $(SYNTH_THREADS) 2>&1 | tee $(SYNTH_DIR)/$(UNIT)/synth.log
 	grep -h 'FLOW-04[0-6]' $(SYNTH_DIR)/$(UNIT)/synth.log >> $(SYNTH_DIR)/$(UNIT)/summary.rpt || true
+
+# the top-level testbench in poppy, which runs the assertions in four-state
+# simulation; the same C++ harness and model as the Verilator build
+POPPY_DIR   := $(BUILD)/poppy
+POPPY_TESTS ?= registers bf16_26_tables random_mix duplicate_rows row_errors reset_mid_traffic memory_mode
+
+.PHONY: test-sim
+
+test-sim:
+	mkdir -p $(POPPY_DIR)
+	$(POPPY) verilate $(DV_VERILATOR_FLAGS) -Mdir $(POPPY_DIR)/obj -o tb $(DV_RTL_FILES) \
+	  $(abspath $(DV_TB_SRC) $(DV_MODEL_SRC)) > $(POPPY_DIR)/build.log 2>&1 || \
+	  { tail -40 $(POPPY_DIR)/build.log; exit 1; }
+	mkdir -p $(POPPY_DIR)/logs
+	rm -f $(POPPY_DIR)/logs/*.log
+	echo $(POPPY_TESTS) | tr ' ' '\n' | xargs -P $(DV_JOBS) -I{} sh -c \
+	  '$(POPPY_DIR)/obj/tb +test={} +seed=$(DV_SEED) +verilator+rand+reset+2 > $(POPPY_DIR)/logs/{}.log 2>&1; \
+	   grep -h -E "^(PASS|FAIL) " $(POPPY_DIR)/logs/{}.log'
+	$(DV_DIR)/tb/summary.sh $(POPPY_DIR)/logs $(DV_DIR)/tests/known_failures.txt
