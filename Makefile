@@ -29,7 +29,7 @@ lint:
 	slang -q --top $(TOP) -f $(RTL_F) -f $(MACROS_F) $(BUILD_FULL)
 	slang -q --top $(TOP) -f $(RTL_F) -f $(MACROS_F) $(BUILD_REDUCED)
 
-test: regs-check fpu-test pool-check-selftest test-landing onchip-test sched-test dv-model-test dv-test
+test: regs-check fpu-test pool-check-selftest test-landing onchip-test sched-test dv-model-test dv-test test-sim
 
 perf: dv-perf
 
