@@ -7,7 +7,8 @@ through it: requests meeting on the same state, full queues, errors and
 resets in mid-operation, and the budgets recomputed. Later changes to the
 architecture were reviewed the same way. Every fault that could be shown with
 a failing case is listed below with its fix and the test or run that covers
-it. Tests marked planned do not exist yet.
+it. Top-level tests are named as ``make dv-test`` lists them, unit tests by
+their make target. Runs marked planned do not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -28,10 +29,10 @@ it. Tests marked planned do not exist yet.
      - Every job descriptor names its map copy. A commit to a copy named by
        any ring entry between ``RING_CONS`` and ``RING_PROD`` is refused with
        SLVERR, and ``RING_CONS`` tells the host when a copy is free.
-     - Top-level directed test with jobs alternating copies while the
-       previous job drains and the table order changing inside a job,
-       checked bit-exact, plus a commit to a copy in use that must return
-       SLVERR and leave the entry unchanged (planned).
+     - Top-level tests ``copy_per_job`` and ``map_swap`` (jobs alternating
+       copies while the previous job drains, table order changing inside a
+       job, bit-exact against the model) and ``ring_ownership`` (a commit to
+       a copy in use returns SLVERR and changes nothing).
    * - 2
      - In the all-off-chip run a sample holds about 845 off-chip rows, so a
        256-entry history ring has lost a table's entries before its next bag,
@@ -45,10 +46,10 @@ it. Tests marked planned do not exist yet.
        generation tag. A table absent from one sample keeps its entry. The
        walk wraps into the following samples, is clamped to the credits and
        uses the latency measured by the read engine.
-     - Performance runs, all off-chip and 50/50, in the default mode and
-       with ``CTRL.full_credit``, both reported; the scheduler model's
-       directed case of the reference document's four-stream walk-through;
-       a directed case with tables dropping out and returning (planned).
+     - ``perf_offchip``, ``perf_mixed`` and their ``_full_credit`` twins;
+       the reference model's four-stream walk-through (``dv-model-test``);
+       ``sched-test``, with the walk-through, tables dropping out and
+       returning, and a job's first sample.
    * - 3
      - A row shared by two tables of every sample, 400 lines apart in the
        stream, joins the older read as a waiter. Slots free in issue order,
@@ -58,9 +59,9 @@ it. Tests marked planned do not exist yet.
      - medium
      - A merge is made only within ``MERGE_WINDOW`` lines of the allocation
        point; the register resets to 3/16 of the landing lines.
-     - Performance run with a row shared 100 rows apart in every sample,
-       wait at most 10%; directed test that a row beyond the window issues a
-       fresh read (planned).
+     - ``test-landing`` with the merge window at zero and at the whole
+       ring; top-level ``merge_disabled``. The performance run with a row
+       shared 100 rows apart in every sample is planned.
    * - 4
      - A memory-mode job with a wrong range base gets DECERR on every row of
        one table. The error log overflows and memory mode has no ``tuser``,
@@ -70,8 +71,9 @@ it. Tests marked planned do not exist yet.
      - Memory mode writes a poison bitmap, one bit per vector, before the
        job completes. Corrected ECC errors are counted with their address
        kept and are not logged.
-     - Top-level test: memory-mode job with many row error responses and a
-       full error log, bitmap checked against the model (planned).
+     - Top-level ``memory_mode`` (row error responses, bitmap checked
+       against the model) and ``error_log_drain`` (a full log, overflow
+       count).
    * - 5
      - A table-list read fails on one descriptor, or a job names a table
        never written to the map. The vector length is unknown, so every
@@ -81,9 +83,8 @@ it. Tests marked planned do not exist yet.
      - The table list is read and checked before the first bag, and a job
        that fails the check is aborted with no vectors and an error status.
        ``D`` and the range count are flops reset to zero.
-     - Top-level tests: table-list SLVERR, a job naming an unconfigured
-       table, a job right after reset, each followed by a clean job
-       (planned).
+     - Top-level ``tlist_error``, ``unconfigured_table`` and
+       ``reset_mid_traffic``, each followed by a clean job.
    * - 6
      - The block is reset in mid-traffic while the host fabric, which also
        serves other instances, still holds reads, a half-written burst and a
@@ -92,9 +93,9 @@ it. Tests marked planned do not exist yet.
      - No drain logic. The reset is shared with the AXI peers of every port,
        as the AXI reset rule requires, and the specification says so. A
        reset of the block alone follows ``CTRL.stop`` and ``STATUS.idle``.
-     - Top-level tests: reset with the peers in mid-traffic; stop, idle,
-       then reset of the block alone; an access on every port in the first
-       cycle after each reset (planned).
+     - Top-level ``reset_mid_traffic``, ``random_reset`` and
+       ``stop_idle_reset``, with an access on every port in the first cycle
+       after each reset.
    * - 7
      - A load-port read of a line finds a single-bit error while a load
        write to the same line, pipelined behind it, lands first. The scrub
@@ -102,9 +103,9 @@ it. Tests marked planned do not exist yet.
      - medium
      - A load write cancels every scrub of its line, queued or between its
        read and the queue.
-     - On-chip unit test: injected single-bit error, read and write of the
-       same line back to back, then a read that must return the written data
-       (planned).
+     - ``onchip-test``: single-bit error, load read and load write of the
+       same line 0 to 7 cycles apart, then a read that returns the written
+       data.
    * - 8
      - Queues that push and pop every cycle, the history ring and the merge
        directory are mapped onto single-port macros. The directory lookup,
@@ -114,8 +115,7 @@ it. Tests marked planned do not exist yet.
      - One-read one-write wrapper on register-file macros or flops.
        Directory entries are validated against the slot ring so a free
        needs no write, and an insert is bypassed in flops to the next row.
-     - The ``make synth`` report listing each array's macro; the
-       performance runs (planned).
+     - The macro list of ``make synth``; the performance runs.
    * - 9
      - A tier bank built from 2048 x 39 macros splits each (72,64) code word
        across macros without a write mask, so a write of whole 64-bit words
@@ -124,9 +124,8 @@ it. Tests marked planned do not exist yet.
      - high
      - A whole-line write goes straight to the bank. Every other strobe
        pattern is a read-modify-write of the whole line.
-     - On-chip unit test and top-level test: load writes with full, word and
-       byte strobes, then read-back and row reads with no ECC error
-       (planned).
+     - ``onchip-test`` with full, word, byte and zero strobes; top-level
+       ``load_port`` and ``load_bursts``.
    * - 10
      - With every row off-chip, the off-chip reducer's peak equals the
        buses' peak, so its wait fraction is one minus bus utilization. The
@@ -134,7 +133,7 @@ it. Tests marked planned do not exist yet.
        not the 85% of the bus target.
      - medium
      - Recorded in the budgets. The scheduler margin is sized for 90%.
-     - The all-off-chip performance run reports both figures (planned).
+     - ``perf_offchip`` reports bus use and wait together.
    * - 11
      - A line holds a single-bit error in one word and a double-bit error in
        another. Its scrub, or a partial write to it, re-encodes the whole
@@ -143,9 +142,9 @@ it. Tests marked planned do not exist yet.
      - high
      - Scrubs and read-modify-writes write back every uncorrectable word
        that is not fully overwritten with its raw data and check bits.
-     - On-chip unit test: single-bit error in word 0 and double-bit error in
-       word 3, read to trigger the scrub, then a re-read that must still be
-       uncorrectable and poison the row (planned).
+     - ``onchip-test``: single-bit error in word 0 and double-bit error in
+       word 3, scrub, then a re-read that is still uncorrectable; partial
+       writes next to and into an uncorrectable word.
    * - 12
      - Two tables share storage with different row lengths (BF16, ``D`` 64
        and 128, same base). The merge directory matches on address only, so
@@ -154,8 +153,8 @@ it. Tests marked planned do not exist yet.
      - high
      - The slot keeps its line count, and a row joins it only when it needs
        no more lines than the slot holds.
-     - Top-level directed test with the two tables sharing one base
-       (planned).
+     - Top-level ``shared_storage``; ``test-landing`` with one address at
+       different line counts.
    * - 13
      - No credit covers the reader queue. Merged rows take no lines or
        slots, so a bag of 1,024 copies of one row fills the reader queue past
@@ -163,13 +162,11 @@ it. Tests marked planned do not exist yet.
      - high
      - Reader-queue entries are a scheduler credit, taken by every issued
        row and returned when the reducer has read it.
-     - Top-level directed test with a bag of 1,024 copies of one row
-       (planned).
+     - Top-level ``same_row_1024``; ``test-landing`` with runs of copies.
    * - 14
      - A job with ``B`` = 0 produces no vector, so it never completes and
        blocks the ring.
      - high
      - A job with ``B`` = 0 completes successfully, in order, with no output.
        A job with ``T`` outside 1 to 256 is aborted with ``table_bad``.
-     - Top-level directed test with ``B`` = 0 and invalid ``T`` between
-       normal jobs (planned).
+     - Top-level ``batch_zero`` and ``tables_zero``.
