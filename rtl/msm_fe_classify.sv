@@ -262,9 +262,15 @@ module msm_fe_classify
     for (int k = 1; k < LOOKUP_LAT; k++) begin
       lk_slot_r[k] <= lk_slot_r[k-1];
     end
-    if (i_pl_rsp_valid) begin
-      slot_meta_r[lk_slot_r[LOOKUP_LAT-1]] <= i_pl_rsp_meta;
-      slot_word_r[lk_slot_r[LOOKUP_LAT-1]] <= i_pl_rsp_word;
+  end
+
+  // lookup results per slot
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot_map
+    always_ff @(posedge i_clk) begin
+      if (i_pl_rsp_valid && lk_slot_r[LOOKUP_LAT-1] == SLOT_W'(slot)) begin
+        slot_meta_r[slot] <= i_pl_rsp_meta;
+        slot_word_r[slot] <= i_pl_rsp_word;
+      end
     end
   end
 

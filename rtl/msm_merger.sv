@@ -346,9 +346,12 @@ module msm_merger
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (close_accept) begin
-      rec_r[i_close.bag] <= i_close;
+  // close records, one register per slot
+  for (genvar slot = 0; slot < BAG_SLOTS; slot++) begin : g_rec
+    always_ff @(posedge i_clk) begin
+      if (close_accept && i_close.bag == BAG_SLOT_W'(slot)) begin
+        rec_r[slot] <= i_close;
+      end
     end
   end
 

@@ -285,13 +285,13 @@ module msm_reducer
     logic [ACC_ADDR_W-1:0] addr;
     logic [SLOTS-1:0]      slot_en;
     logic                  last;
-    logic [31:0]           weight;
   } side_t;
 
   side_t              bias_side_r;
-  side_t              side_r      [SIDE_STAGES];
-  logic  [SLOT_W-1:0] bias_value_r[      SLOTS];
-  logic  [SLOT_W-1:0] bias_r      [      SLOTS];
+  side_t              side_r      [   SIDE_STAGES];
+  logic  [SLOT_W-1:0] bias_value_r[         SLOTS];
+  logic  [SLOT_W-1:0] bias_r      [         SLOTS];
+  logic  [      31:0] weight_r    [WEIGHT_STAGE+1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -314,7 +314,6 @@ module msm_reducer
     bias_side_r.addr    <= {unpack_part_r, unpack_group_r};
     bias_side_r.slot_en <= slot_en;
     bias_side_r.last    <= unpack_last_r;
-    bias_side_r.weight  <= unpack_weight_r;
     bias_value_r        <= slot_value;
     bias_r              <= slot_bias;
     side_r[0].first     <= bias_side_r.first;
@@ -322,14 +321,28 @@ module msm_reducer
     side_r[0].addr      <= bias_side_r.addr;
     side_r[0].slot_en   <= bias_side_r.slot_en;
     side_r[0].last      <= bias_side_r.last;
-    side_r[0].weight    <= bias_side_r.weight;
     for (int stage = 1; stage < SIDE_STAGES; stage++) begin
       side_r[stage].first   <= side_r[stage-1].first;
       side_r[stage].bank    <= side_r[stage-1].bank;
       side_r[stage].addr    <= side_r[stage-1].addr;
       side_r[stage].slot_en <= side_r[stage-1].slot_en;
       side_r[stage].last    <= side_r[stage-1].last;
-      side_r[stage].weight  <= side_r[stage-1].weight;
+    end
+  end
+
+  // Every slot keeps its own copy of the weight, loaded one stage ahead of
+  // the multiply, to hold the fan-out of each register to 16 multipliers.
+  // The keep attribute stops synthesis from joining the equal copies.
+  (* keep *)
+  logic [31:0] slot_weight_r[SLOTS];
+
+  always_ff @(posedge i_clk) begin
+    weight_r[0] <= unpack_weight_r;
+    for (int stage = 1; stage <= WEIGHT_STAGE; stage++) begin
+      weight_r[stage] <= weight_r[stage-1];
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_weight_r[slot] <= weight_r[WEIGHT_STAGE];
     end
   end
 
@@ -350,16 +363,13 @@ module msm_reducer
           .i_clk (i_clk),
           .i_en  (1'b1),
           .i_a   (dequant[slot][lane*32+:32]),
-          .i_b   (side_r[WEIGHT_STAGE].weight),
+          .i_b   (slot_weight_r[slot]),
           .o_prod(product[slot][lane*32+:32])
       );
     end
   end
 
-  // the weight is spent by the multiply
-  /* verilator lint_off UNUSEDSIGNAL */
   side_t read_side;
-  /* verilator lint_on UNUSEDSIGNAL */
   assign read_side = side_r[SIDE_STAGES-1];
 
   // accumulator and combine
