@@ -91,9 +91,13 @@ double-buffered offsets RAM. Each bag's indices, and its weights in
 weighted-sum mode, come as one or two bursts (two when the bag crosses a
 4 KB page).
 
-For each bag the front end reads the table's map word once, compares up to
-two indices per cycle against the 16 range bounds, and computes tier, line,
-line count and format (``msm_row_locate``). It tags each row with its bag
+For each bag the front end reads the table's map word once into one of four
+map slots, so lookups for the next bags overlap the current one. It compares
+up to two indices per cycle against the 16 range bounds and computes tier,
+line, line count and format in a seven-stage pipeline (``msm_row_locate``):
+the compares, the range select, the offset within the range, the 32 by 16
+multiply as two 16 by 16 products, their sum, the base add and the address
+checks. It tags each row with its bag
 slot, its ordinal on its tier and a last-on-tier flag. To know the flag, the
 most recent row of each tier is held back one step. At most one row per tier
 leaves per cycle, each tier in index order. Bag boundaries cost no cycle and
@@ -102,7 +106,8 @@ to the merger.
 
 Bag slots are a ring of 64. The front end holds a credit count of free slots
 (64 at reset), takes one per admitted bag and gets one back per
-``o_slot_free`` pulse of the merger. The slot number is the bag's sequence
+``o_slot_free`` pulse of the merger. A bag is admitted at its placement
+lookup, so bags whose indices are still being read hold no slot. The slot number is the bag's sequence
 number modulo 64.
 
 Lookahead scheduler (``msm_sched``)
