@@ -96,6 +96,13 @@ module msm_fe_bag
     logic                       job_last;
   } walk_t;
 
+  // the walk may already be on the next job, so every bag carries its own map copy
+  typedef struct packed {
+    close_t             bag;
+    logic [TABLE_W-1:0] tpos;
+    logic               copy;
+  } bag_rec_t;
+
   typedef struct packed {
     logic [LINE_ADDR_W-1:0] line;
     logic [BEATS_W-1:0]     beats;
@@ -105,91 +112,93 @@ module msm_fe_bag
   } fetch_t;
 
   // job
-  logic                                job_active_r;
-  logic   [             JOB_TAG_W-1:0] tag_r;
-  logic                                copy_r;
-  ofmt_e                               ofmt_r;
-  logic   [               BATCH_W-1:0] batch_r;
-  logic   [               NUM_T_W-1:0] tables_r;
-  logic                                half_r;
-  logic                                job_start;
+  logic                             job_active_r;
+  logic     [        JOB_TAG_W-1:0] tag_r;
+  logic                             copy_r;
+  ofmt_e                            ofmt_r;
+  logic     [          BATCH_W-1:0] batch_r;
+  logic     [          NUM_T_W-1:0] tables_r;
+  logic                             half_r;
+  logic                             job_start;
 
   // part A: descriptor read and offsets position
-  logic                                a_busy_r;
-  logic   [               BATCH_W-1:0] a_sample_r;
-  logic   [               TABLE_W-1:0] a_pos_r;
-  logic                                a1_valid_r;
-  logic   [               BATCH_W-1:0] a1_sample_r;
-  logic   [               TABLE_W-1:0] a1_pos_r;
-  logic                                a1_last_r;
-  logic                                a_issue;
-  logic                                a_last;
-  desc_t                               desc_wdata;
-  desc_t                               desc_rdata;
-  logic   [                 POS_W-1:0] a1_end_pos;
-  logic   [                       4:0] a1_start_pos;
-  walk_t                               a1_walk;
-  logic                                fa_push_ready;
-  logic                                fa_valid;
-  walk_t                               fa_head;
-  logic   [       $clog2(A_DEPTH+3):0] fa_count;
+  logic                             a_busy_r;
+  logic     [          BATCH_W-1:0] a_sample_r;
+  logic     [          TABLE_W-1:0] a_pos_r;
+  logic                             a1_valid_r;
+  logic     [          BATCH_W-1:0] a1_sample_r;
+  logic     [          TABLE_W-1:0] a1_pos_r;
+  logic                             a1_last_r;
+  logic                             a_issue;
+  logic                             a_last;
+  desc_t                            desc_wdata;
+  desc_t                            desc_rdata;
+  logic     [            POS_W-1:0] a1_end_pos;
+  logic     [                  4:0] a1_start_pos;
+  walk_t                            a1_walk;
+  logic                             fa_push_ready;
+  logic                             fa_valid;
+  walk_t                            fa_head;
+  logic     [  $clog2(A_DEPTH+3):0] fa_count;
 
   // part B: offsets read, length and fetch addresses
-  logic   [               BATCH_W-1:0] b_sample_r;
-  logic                                b1_valid_r;
-  walk_t                               b1_r;
-  logic                                b2_valid_r;
-  walk_t                               b2_r;
-  logic   [                      31:0] b2_start_r;
-  logic   [                      31:0] b2_end_r;
-  logic                                b2_err_r;
-  logic                                b3_valid_r;
-  walk_t                               b3_r;
-  logic                                b3_err_r;
-  logic   [                      32:0] b3_len_r;
-  logic   [           WORD_ADDR_W-1:0] b3_idx_start_r;
-  logic   [                      10:0] b3_idx_end_r;
-  logic   [           WORD_ADDR_W-1:0] b3_wgt_start_r;
-  logic   [                      10:0] b3_wgt_end_r;
-  logic                                b4_valid_r;
+  logic     [          BATCH_W-1:0] b_sample_r;
+  logic                             b1_valid_r;
+  walk_t                            b1_r;
+  logic                             b2_valid_r;
+  walk_t                            b2_r;
+  logic     [                 31:0] b2_start_r;
+  logic     [                 31:0] b2_end_r;
+  logic                             b2_err_r;
+  logic                             b3_valid_r;
+  walk_t                            b3_r;
+  logic                             b3_err_r;
+  logic     [                 32:0] b3_len_r;
+  logic     [      WORD_ADDR_W-1:0] b3_idx_start_r;
+  logic     [                 10:0] b3_idx_end_r;
+  logic     [      WORD_ADDR_W-1:0] b3_wgt_start_r;
+  logic     [                 10:0] b3_wgt_end_r;
+  logic                             b4_valid_r;
   // the last stage keeps the walk entry whole; its address fields are spent
   /* verilator lint_off UNUSEDSIGNAL */
-  walk_t                               b4_r;
+  walk_t                            b4_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                b4_err_r;
-  logic                                b4_bad_r;
-  logic   [             BAG_LEN_W-1:0] b4_len_r;
-  logic   [           WORD_ADDR_W-1:0] b4_idx_start_r;
-  logic   [                       6:0] b4_idx_last_r;
-  logic   [           WORD_ADDR_W-1:0] b4_wgt_start_r;
-  logic   [                       6:0] b4_wgt_last_r;
-  logic   [                       6:0] b3_idx_last;
-  logic   [                       6:0] b3_wgt_last;
-  logic                                b_landed;
-  logic                                b_room;
-  logic                                b_issue;
-  logic   [                       2:0] b_inflight;
-  logic   [                      31:0] b1_start;
-  logic   [                      31:0] b1_end;
-  logic                                b1_err;
-  logic                                b4_fetch;
-  logic                                b4_wfetch;
-  close_t                              b4_bag;
-  fetch_t                              b4_idx;
-  fetch_t                              b4_wgt;
+  logic                             b4_err_r;
+  logic                             b4_bad_r;
+  logic     [        BAG_LEN_W-1:0] b4_len_r;
+  logic     [      WORD_ADDR_W-1:0] b4_idx_start_r;
+  logic     [                  6:0] b4_idx_last_r;
+  logic     [      WORD_ADDR_W-1:0] b4_wgt_start_r;
+  logic     [                  6:0] b4_wgt_last_r;
+  logic     [                  6:0] b3_idx_last;
+  logic     [                  6:0] b3_wgt_last;
+  logic                             b_landed;
+  logic                             b_room;
+  logic                             b_issue;
+  logic     [                  2:0] b_inflight;
+  logic     [                 31:0] b1_start;
+  logic     [                 31:0] b1_end;
+  logic                             b1_err;
+  logic                             b4_fetch;
+  logic                             b4_wfetch;
+  close_t                           b4_bag;
+  fetch_t                           b4_idx;
+  fetch_t                           b4_wgt;
 
   // output queues
-  logic                                bag_push_ready;
-  logic                                bag_head_valid;
-  logic                                bag_head_ready;
-  logic   [$bits(close_t)+TABLE_W-1:0] bag_head;
-  logic                                idx_push_ready;
-  logic                                wgt_push_ready;
-  logic   [     $clog2(BAG_DEPTH+3):0] bag_count;
-  logic   [     $clog2(OUT_DEPTH+3):0] idx_count;
-  logic   [     $clog2(OUT_DEPTH+3):0] wgt_count;
-  fetch_t                              idx_head;
-  fetch_t                              wgt_head;
+  logic                             bag_push_ready;
+  logic                             bag_head_valid;
+  logic                             bag_head_ready;
+  bag_rec_t                         b4_rec;
+  bag_rec_t                         bag_head;
+  bag_rec_t                         bag_out;
+  logic                             idx_push_ready;
+  logic                             wgt_push_ready;
+  logic     [$clog2(BAG_DEPTH+3):0] bag_count;
+  logic     [$clog2(OUT_DEPTH+3):0] idx_count;
+  logic     [$clog2(OUT_DEPTH+3):0] wgt_count;
+  fetch_t                           idx_head;
+  fetch_t                           wgt_head;
 
   // fetch span of one bag: lines, and beats up to the 4 KB page
   function automatic fetch_t fetch_span(input logic [WORD_ADDR_W-1:0] first_word,
@@ -410,17 +419,19 @@ module msm_fe_bag
     end
   end
 
+  assign b4_rec = '{bag: b4_bag, tpos: b4_r.pos, copy: copy_r};
+
   // bag records wait here while their indices are read; they take a bag slot only
   // at classification, so the queue covers the host read latency
   msm_fifo #(
-      .WIDTH($bits(close_t) + TABLE_W),
+      .WIDTH($bits(bag_rec_t)),
       .DEPTH(BAG_DEPTH)
   ) u_bag_out (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(b4_valid_r),
       .o_push_ready(bag_push_ready),
-      .i_push_data ({b4_bag, b4_r.pos}),
+      .i_push_data (b4_rec),
       .o_pop_valid (bag_head_valid),
       .i_pop_ready (bag_head_ready),
       .o_pop_data  (bag_head),
@@ -429,7 +440,7 @@ module msm_fe_bag
 
   // the lookup handshake ends at the skid, short of the queue's RAM read
   msm_skid #(
-      .WIDTH($bits(close_t) + TABLE_W)
+      .WIDTH($bits(bag_rec_t))
   ) u_bag_skid (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -438,10 +449,12 @@ module msm_fe_bag
       .i_data (bag_head),
       .o_valid(o_bag_valid),
       .i_ready(i_bag_ready),
-      .o_data ({o_bag, o_bag_tpos})
+      .o_data (bag_out)
   );
 
-  assign o_bag_copy = copy_r;
+  assign o_bag      = bag_out.bag;
+  assign o_bag_tpos = bag_out.tpos;
+  assign o_bag_copy = bag_out.copy;
 
   msm_fifo #(
       .WIDTH($bits(fetch_t)),
