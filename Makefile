@@ -29,7 +29,7 @@ lint:
 	slang -q --top $(TOP) -f $(RTL_F) -f $(MACROS_F) $(BUILD_FULL)
 	slang -q --top $(TOP) -f $(RTL_F) -f $(MACROS_F) $(BUILD_REDUCED)
 
-test: regs-check fpu-test pool-check-selftest test-landing onchip-test sched-test dv-model-test dv-test test-sim
+test: regs-check fpu-test pool-check-selftest test-landing onchip-test sched-test dv-model-test dv-test dv-test-reduced dv-pool-check test-sim
 
 perf: dv-perf
 

@@ -106,21 +106,6 @@ void ReferenceModel::element_values(RowFormat format, uint32_t dim, const uint8_
   }
 }
 
-uint32_t ReferenceModel::row_causes(const MapEntry& entry, const std::vector<uint32_t>& indices,
-                                    const ModelMemories& memories) const {
-  uint32_t cause = 0;
-  for (uint32_t index : indices) {
-    const RowLookup row = lookup(entry, index);
-    if (row.address_error) {
-      cause |= kCauseRowAddr;
-    } else if (row.tier == Tier::kOffChip && memories.offchip_errors &&
-               memories.offchip_errors->any(row.line * kLineBytes, uint64_t{row.lines} * kLineBytes)) {
-      cause |= kCauseRowResp;
-    }
-  }
-  return cause;
-}
-
 std::vector<uint32_t> ReferenceModel::pool_bag(const JobDesc& job, const TableDesc& table,
                                                const MapEntry& entry,
                                                const std::vector<uint32_t>& indices,
@@ -284,6 +269,9 @@ JobResult ReferenceModel::run_job(const JobDesc& job_in, const ModelMemories& me
           }
         }
       }
+      // an offsets error reads none of the bag; an index or weight error
+      // leaves out only the rows whose index or weight came in a failed beat
+      bool fetch = false;
       if (read_error(offset_address, 8)) {
         cause |= kCauseCsrResp;
       } else {
@@ -292,45 +280,27 @@ JobResult ReferenceModel::run_job(const JobDesc& job_in, const ModelMemories& me
         if (end < begin || end - begin > kMaxBag) {
           cause |= kCauseBagBad;
         } else {
+          fetch = true;
           const uint32_t count = end - begin;
           const uint64_t index_address = (table.indices + uint64_t{begin} * 4) & kAddressMask;
           const uint64_t weight_address = (table.weights + uint64_t{begin} * 4) & kAddressMask;
-          if (read_error(index_address, uint64_t{count} * 4)) cause |= kCauseCsrResp;
-          if (table.mode == PoolMode::kWeightedSum && read_error(weight_address, uint64_t{count} * 4)) {
-            cause |= kCauseCsrResp;
-          }
-          if (!(cause & kCauseCsrResp)) {
-            indices.resize(count);
-            for (uint32_t i = 0; i < count; ++i) {
-              indices[i] = memories.host->read32(index_address + 4 * i);
+          const bool weighted = table.mode == PoolMode::kWeightedSum;
+          for (uint32_t i = 0; i < count; ++i) {
+            const uint64_t index_at = (index_address + 4ull * i) & kAddressMask;
+            const uint64_t weight_at = (weight_address + 4ull * i) & kAddressMask;
+            vector.indices.push_back(memories.host->read32(index_at));
+            if (read_error(index_at, 4) || (weighted && read_error(weight_at, 4))) {
+              cause |= kCauseCsrResp;
+              continue;
             }
-            if (table.mode == PoolMode::kWeightedSum) {
-              weights.resize(count);
-              for (uint32_t i = 0; i < count; ++i) {
-                weights[i] = memories.host->read32(weight_address + 4 * i);
-              }
-            }
+            indices.push_back(memories.host->read32(index_at));
+            if (weighted) weights.push_back(memories.host->read32(weight_at));
           }
         }
       }
-
-      // a bag whose CSR read failed may still have its other rows looked up
-      // and read, so their causes may join the log entry
-      if (cause & kCauseCsrResp) {
-        const uint32_t begin = memories.host->read32(offset_address);
-        const uint32_t end = memories.host->read32(offset_address + 4);
-        if (end >= begin && end - begin <= kMaxBag) {
-          std::vector<uint32_t> stored(end - begin);
-          for (uint32_t i = 0; i < stored.size(); ++i) {
-            stored[i] = memories.host->read32((table.indices + uint64_t{begin + i} * 4) & kAddressMask);
-          }
-          vector.optional_cause = row_causes(entry, stored, memories) & ~cause;
-        }
-      }
-      vector.length = static_cast<uint32_t>(indices.size());
-      vector.indices = indices;
+      vector.length = static_cast<uint32_t>(vector.indices.size());
       std::vector<uint32_t> pooled;
-      if (!cause) {
+      if (fetch) {
         pooled = pool_bag(job, table, entry, indices, weights, memories, cause, result.stats);
       }
 
@@ -342,7 +312,7 @@ JobResult ReferenceModel::run_job(const JobDesc& job_in, const ModelMemories& me
         vector.poison = true;
         vector.cause = cause;
         ++result.stats.poisoned_bags;
-        result.log.push_back(LogEntry{LogSource::kBag, job.tag, sample, table.table, cause, vector.optional_cause});
+        result.log.push_back(LogEntry{LogSource::kBag, job.tag, sample, table.table, cause});
       } else {
         for (uint32_t e = 0; e < entry.dim; ++e) {
           if (job.bf16_out) {

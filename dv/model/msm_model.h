@@ -87,7 +87,6 @@ struct ExpectedVector {
   uint32_t length = 0;
   bool poison = false;
   uint32_t cause = 0;
-  uint32_t optional_cause = 0;
   uint32_t beats = 0;
   uint32_t last_bytes = 0;
   std::vector<uint8_t> data;
@@ -108,17 +107,12 @@ struct LogEntry {
   uint32_t sample = 0;
   uint32_t table = 0;
   uint32_t cause = 0;
-  // causes the specification leaves open for this entry
-  uint32_t optional_cause = 0;
   bool operator==(const LogEntry& other) const {
     return tag == other.tag && sample == other.sample && table == other.table &&
            cause == other.cause;
   }
   // an entry read from the block against this expected one
-  bool accepts(const LogEntry& seen) const {
-    return tag == seen.tag && sample == seen.sample && table == seen.table &&
-           (seen.cause & cause) == cause && (seen.cause & ~(cause | optional_cause)) == 0;
-  }
+  bool accepts(const LogEntry& seen) const { return *this == seen; }
 };
 
 struct JobStatistics {
@@ -189,8 +183,6 @@ class ReferenceModel {
                                  JobStatistics& stats) const;
   void element_values(RowFormat format, uint32_t dim, const uint8_t* row,
                       std::vector<uint32_t>& values) const;
-  uint32_t row_causes(const MapEntry& entry, const std::vector<uint32_t>& indices,
-                      const ModelMemories& memories) const;
 };
 
 }  // namespace msm

@@ -461,8 +461,30 @@ void test_register_model() {
   CHECK_EQ(model.map(0, 7).dim, 128u);
   CHECK_EQ(regs.write(msm::reg::kMapMeta, 257 << 5, 0xF), msm::reg::kOkay);
   CHECK_EQ(regs.write(msm::reg::kMapCmd, 8 | msm::reg::kMapCmdWrite, 0xF), msm::reg::kSlvErr);
-  // a command write with no strobe does nothing
-  CHECK_EQ(regs.write(msm::reg::kMapCmd, 9 | msm::reg::kMapCmdWrite, 0x0), msm::reg::kOkay);
+  // a write with any strobe low is refused and starts no command
+  CHECK_EQ(regs.write(msm::reg::kMapMeta, 32 << 5, 0xF), msm::reg::kOkay);
+  CHECK_EQ(regs.write(msm::reg::kMapCmd, 9 | msm::reg::kMapCmdWrite, 0x0), msm::reg::kSlvErr);
+  CHECK_EQ(regs.write(msm::reg::kMapCmd, 9 | msm::reg::kMapCmdWrite, 0x7), msm::reg::kSlvErr);
+  CHECK_EQ(model.map(0, 9).dim, 0u);
+  CHECK_EQ(regs.write(msm::reg::kSchedMargin, 5, 0x1), msm::reg::kSlvErr);
+  CHECK_EQ(regs.read(msm::reg::kSchedMargin, data), msm::reg::kOkay);
+  CHECK_EQ(*data, 64u);
+  CHECK_EQ(regs.write(msm::reg::kRing + 64, 6, 0xE), msm::reg::kSlvErr);
+  CHECK_EQ(regs.read(msm::reg::kRing + 64, data), msm::reg::kOkay);
+  CHECK_EQ(*data, 5u);
+
+  // read-only and write-only registers
+  CHECK_EQ(regs.write(msm::reg::kId, 0, 0xF), msm::reg::kSlvErr);
+  CHECK_EQ(regs.write(msm::reg::kStatus, 0, 0xF), msm::reg::kSlvErr);
+  CHECK_EQ(regs.write(msm::reg::kRingCons, 1, 0xF), msm::reg::kSlvErr);
+  CHECK_EQ(regs.write(msm::reg::kJobStatus + 4 * 63, 1, 0xF), msm::reg::kSlvErr);
+  CHECK_EQ(regs.write(msm::reg::kCycles, 0, 0xF), msm::reg::kSlvErr);
+  CHECK_EQ(regs.write(msm::reg::kErrors, 0, 0xF), msm::reg::kSlvErr);
+  CHECK_EQ(regs.write(msm::reg::kEccAddr + 1, 0, 0xF), msm::reg::kSlvErr);
+  CHECK_EQ(regs.write(msm::reg::kIrqStatus, 3, 0xF), msm::reg::kOkay);
+  CHECK_EQ(regs.write(msm::reg::kErrlogPop, 0, 0xF), msm::reg::kOkay);
+  CHECK_EQ(regs.read(msm::reg::kErrlogPop + 2, data), msm::reg::kSlvErr);
+  CHECK_EQ(*data, 0u);
 
   // completion frees entry 0 and copy 1
   regs.complete_job();

@@ -4,13 +4,7 @@ namespace msm {
 
 namespace {
 
-uint32_t merge(uint32_t old_value, uint32_t data, uint8_t strobe) {
-  uint32_t mask = 0;
-  for (int b = 0; b < 4; ++b) {
-    if ((strobe >> b) & 1) mask |= 0xFFu << (8 * b);
-  }
-  return (old_value & ~mask) | (data & mask);
-}
+bool in_block(uint32_t address, uint32_t base, uint32_t words) { return address >= base && address < base + 4 * words; }
 
 }  // namespace
 
@@ -30,16 +24,40 @@ void RegisterModel::reset() {
 }
 
 bool RegisterModel::mapped(uint32_t address) {
+  return access(address) != Access::kUnmapped;
+}
+
+RegisterModel::Access RegisterModel::access(uint32_t address) {
   address &= 0xFFFC;
-  if (address <= reg::kSchedMargin) return true;
-  if (address == reg::kMapMeta || address == reg::kMapCmd) return true;
-  if (address >= reg::kMapStage && address < reg::kMapStage + 4 * reg::kStageWords) return true;
-  if (address >= reg::kJobStatus && address < reg::kJobStatus + 4 * reg::kRingEntries) return true;
-  if (address == reg::kIrqStatus || address == reg::kIrqEnable) return true;
-  if (address >= reg::kErrlogCount && address <= reg::kEccAddr) return true;
-  if (address >= reg::kCycles && address <= reg::kErrors) return true;
-  if (address >= reg::kRing && address < reg::kRing + 64 * reg::kRingEntries) return true;
-  return false;
+  if (in_block(address, reg::kMapStage, reg::kStageWords)) return Access::kReadWrite;
+  if (in_block(address, reg::kRing, 16 * reg::kRingEntries)) return Access::kReadWrite;
+  if (in_block(address, reg::kJobStatus, reg::kRingEntries)) return Access::kReadOnly;
+  if (address >= reg::kCycles && address <= reg::kErrors) return Access::kReadOnly;
+  switch (address) {
+    case reg::kId:
+    case reg::kStatus:
+    case reg::kRingCons:
+    case reg::kErrlogCount:
+    case reg::kErrlogOverflow:
+    case reg::kErrlogHead0:
+    case reg::kErrlogHead1:
+    case reg::kEccAddr:
+      return Access::kReadOnly;
+    case reg::kCtrl:
+    case reg::kRingProd:
+    case reg::kMergeWindow:
+    case reg::kSchedMargin:
+    case reg::kMapMeta:
+    case reg::kMapCmd:
+    case reg::kIrqEnable:
+      return Access::kReadWrite;
+    case reg::kIrqStatus:
+      return Access::kWriteOneClear;
+    case reg::kErrlogPop:
+      return Access::kWriteOnly;
+    default:
+      return Access::kUnmapped;
+  }
 }
 
 bool RegisterModel::owned(unsigned entry) const {
@@ -56,27 +74,30 @@ bool RegisterModel::copy_in_use(unsigned copy) const {
 
 uint8_t RegisterModel::write(uint32_t address, uint32_t data, uint8_t strobe) {
   address &= 0xFFFC;
-  if (!mapped(address)) return reg::kSlvErr;
-  if (address >= reg::kRing) {
+  const Access kind = access(address);
+  // every refusal leaves the state as it was
+  if (kind == Access::kUnmapped || kind == Access::kReadOnly) return reg::kSlvErr;
+  if ((strobe & 0xF) != 0xF) return reg::kSlvErr;
+  if (in_block(address, reg::kRing, 16 * reg::kRingEntries)) {
     const unsigned entry = (address - reg::kRing) / 64;
     const unsigned word = ((address - reg::kRing) % 64) / 4;
     if (owned(entry)) return reg::kSlvErr;
-    ring_[entry][word] = merge(ring_[entry][word], data, strobe);
-    if (strobe == 0xF) ring_known_[entry][word] = true;
+    ring_[entry][word] = data;
+    ring_known_[entry][word] = true;
     return reg::kOkay;
   }
-  if (address >= reg::kMapStage && address < reg::kMapStage + 4 * reg::kStageWords) {
+  if (in_block(address, reg::kMapStage, reg::kStageWords)) {
     const unsigned word = (address - reg::kMapStage) / 4;
-    stage_[word] = merge(stage_[word], data, strobe);
-    if (strobe == 0xF) stage_known_[word] = true;
+    stage_[word] = data;
+    stage_known_[word] = true;
     return reg::kOkay;
   }
   switch (address) {
     case reg::kCtrl:
-      ctrl_ = merge(ctrl_, data, strobe) & 7;
+      ctrl_ = data & 7;
       return reg::kOkay;
     case reg::kRingProd: {
-      const uint32_t next = merge(prod_, data, strobe) & 0x7F;
+      const uint32_t next = data & 0x7F;
       const uint32_t grow = (next - cons_) & 0x7F;
       if (grow > 64 || grow < pending()) return reg::kSlvErr;
       for (uint32_t k = pending(); k < grow; ++k) {
@@ -87,32 +108,28 @@ uint8_t RegisterModel::write(uint32_t address, uint32_t data, uint8_t strobe) {
       return reg::kOkay;
     }
     case reg::kMergeWindow:
-      merge_window_ = merge(merge_window_, data, strobe) & 0x7FF;
+      merge_window_ = data & 0x7FF;
       return reg::kOkay;
     case reg::kSchedMargin:
-      sched_margin_ = merge(sched_margin_, data, strobe) & 0x7FF;
+      sched_margin_ = data & 0x7FF;
       return reg::kOkay;
     case reg::kMapMeta:
-      map_meta_ = merge(map_meta_, data, strobe) & 0x3FFF;
+      map_meta_ = data & 0x3FFF;
       return reg::kOkay;
     case reg::kMapCmd: {
-      if (strobe == 0) return reg::kOkay;
-      const uint32_t command = merge(map_cmd_, data, strobe) & 0x3FF;
+      const uint32_t command = data & 0x3FF;
       const unsigned table = command & 0xFF;
       const unsigned copy = (command >> 8) & 1;
       if (command & reg::kMapCmdWrite) {
         const MapEntry staged = decode_map(map_meta_, stage_);
-        const uint32_t dim = staged.dim;
-        const uint32_t count = staged.count;
-        if (dim > 256 || count > 16 || copy_in_use(copy)) return reg::kSlvErr;
+        if (staged.dim > 256 || staged.count > 16 || copy_in_use(copy)) return reg::kSlvErr;
         map_cmd_ = command;
         committed_[copy][table] = true;
         words_[copy][table] = stage_;
-        model_.set_map(copy, table, decode_map(map_meta_, stage_));
+        model_.set_map(copy, table, staged);
       } else {
         map_cmd_ = command;
-        const MapEntry& entry = model_.map(copy, table);
-        map_meta_ = encode_map_meta(entry);
+        map_meta_ = encode_map_meta(model_.map(copy, table));
         if (committed_[copy][table]) {
           stage_ = words_[copy][table];
           stage_known_.fill(true);
@@ -123,9 +140,10 @@ uint8_t RegisterModel::write(uint32_t address, uint32_t data, uint8_t strobe) {
       return reg::kOkay;
     }
     case reg::kIrqEnable:
-      irq_enable_ = merge(irq_enable_, data, strobe) & 3;
+      irq_enable_ = data & 3;
       return reg::kOkay;
     default:
+      // IRQ_STATUS and ERRLOG_POP act on state the testbench checks itself
       return reg::kOkay;
   }
 }
@@ -133,17 +151,18 @@ uint8_t RegisterModel::write(uint32_t address, uint32_t data, uint8_t strobe) {
 uint8_t RegisterModel::read(uint32_t address, std::optional<uint32_t>& data) const {
   address &= 0xFFFC;
   data.reset();
-  if (!mapped(address)) {
+  const Access kind = access(address);
+  if (kind == Access::kUnmapped || kind == Access::kWriteOnly) {
     data = 0;
     return reg::kSlvErr;
   }
-  if (address >= reg::kRing) {
+  if (in_block(address, reg::kRing, 16 * reg::kRingEntries)) {
     const unsigned entry = (address - reg::kRing) / 64;
     const unsigned word = ((address - reg::kRing) % 64) / 4;
     if (ring_known_[entry][word]) data = ring_[entry][word];
     return reg::kOkay;
   }
-  if (address >= reg::kMapStage && address < reg::kMapStage + 4 * reg::kStageWords) {
+  if (in_block(address, reg::kMapStage, reg::kStageWords)) {
     const unsigned word = (address - reg::kMapStage) / 4;
     if (stage_known_[word]) data = stage_[word];
     return reg::kOkay;
@@ -172,9 +191,6 @@ uint8_t RegisterModel::read(uint32_t address, std::optional<uint32_t>& data) con
       break;
     case reg::kIrqEnable:
       data = irq_enable_;
-      break;
-    case reg::kErrlogPop:
-      data = 0;
       break;
     default:
       break;

@@ -19,7 +19,8 @@ class RegisterModel {
   }
 
   void reset();
-  // predicted response of a write; an accepted write updates the state
+  // predicted response of a write; an accepted write updates the state, a
+  // refused one (any strobe low, read-only or unmapped) changes nothing
   uint8_t write(uint32_t address, uint32_t data, uint8_t strobe);
   // predicted response and data of a read of a register the model holds;
   // nullopt data where the value depends on traffic
@@ -33,6 +34,8 @@ class RegisterModel {
   bool owned(unsigned entry) const;
   bool copy_in_use(unsigned copy) const;
   const DescriptorWords& ring(unsigned entry) const { return ring_[entry]; }
+  enum class Access : uint8_t { kUnmapped, kReadOnly, kReadWrite, kWriteOnly, kWriteOneClear };
+  static Access access(uint32_t address);
   static bool mapped(uint32_t address);
 
  private:

@@ -438,23 +438,28 @@ void RegisterDriver::sample(Vmsm_top& top) {
 // load port
 
 void LoadDriver::reset() {
-  write_ = nullptr;
-  read_ = nullptr;
+  aw_queue_.clear();
+  w_queue_.clear();
+  b_queue_.clear();
+  ar_queue_.clear();
+  r_queue_.clear();
+  w_sent_ = 0;
+  r_received_ = 0;
   wvalid_ = false;
   b_check_.reset();
   r_check_.reset();
 }
 
 void LoadDriver::start(Burst* burst) {
+  burst->done = false;
+  burst->resp = 0;
+  burst->beat_resp.clear();
   if (burst->write) {
-    write_ = burst;
-    aw_sent_ = false;
-    w_sent_ = 0;
-    wvalid_ = false;
+    aw_queue_.push_back(burst);
+    w_queue_.push_back(burst);
   } else {
-    read_ = burst;
-    ar_sent_ = false;
-    r_received_ = 0;
+    burst->data.clear();
+    ar_queue_.push_back(burst);
   }
 }
 
@@ -468,39 +473,40 @@ void LoadDriver::drive(Vmsm_top& top) {
   top.s_axi_load_bready = bready_;
   top.s_axi_load_rready = rready_;
   if (!active) {
+    wvalid_ = false;
     top.s_axi_load_wvalid = 0;
     return;
   }
-  if (write_) {
-    if (!aw_sent_) {
-      top.s_axi_load_awvalid = 1;
-      top.s_axi_load_awid = write_->id;
-      top.s_axi_load_awaddr = write_->address;
-      top.s_axi_load_awlen = write_->beats - 1;
-      top.s_axi_load_awsize = write_->size;
-      top.s_axi_load_awburst = write_->burst;
-    }
-    if (w_sent_ < write_->beats) {
-      if (!wvalid_) wvalid_ = random.chance(env_.traffic.load_ready);
-      if (wvalid_) {
-        set_wide(top.s_axi_load_wdata, write_->data[w_sent_].data());
-        top.s_axi_load_wstrb = write_->strobes[w_sent_];
-        top.s_axi_load_wlast = w_sent_ + 1 == write_->beats;
-      }
-    } else {
-      wvalid_ = false;
+  if (!aw_queue_.empty()) {
+    const Burst& write = *aw_queue_.front();
+    top.s_axi_load_awvalid = 1;
+    top.s_axi_load_awid = write.id;
+    top.s_axi_load_awaddr = write.address;
+    top.s_axi_load_awlen = write.beats - 1;
+    top.s_axi_load_awsize = write.size;
+    top.s_axi_load_awburst = write.burst;
+  }
+  // write data may run ahead of its address, as AXI allows
+  if (!w_queue_.empty()) {
+    const Burst& write = *w_queue_.front();
+    if (!wvalid_) wvalid_ = random.chance(env_.traffic.load_ready);
+    if (wvalid_) {
+      set_wide(top.s_axi_load_wdata, write.data[w_sent_].data());
+      top.s_axi_load_wstrb = write.strobes[w_sent_];
+      top.s_axi_load_wlast = w_sent_ + 1 == write.beats;
     }
   } else {
     wvalid_ = false;
   }
   top.s_axi_load_wvalid = wvalid_;
-  if (read_ && !ar_sent_) {
+  if (!ar_queue_.empty()) {
+    const Burst& read = *ar_queue_.front();
     top.s_axi_load_arvalid = 1;
-    top.s_axi_load_arid = read_->id;
-    top.s_axi_load_araddr = read_->address;
-    top.s_axi_load_arlen = read_->beats - 1;
-    top.s_axi_load_arsize = read_->size;
-    top.s_axi_load_arburst = read_->burst;
+    top.s_axi_load_arid = read.id;
+    top.s_axi_load_araddr = read.address;
+    top.s_axi_load_arlen = read.beats - 1;
+    top.s_axi_load_arsize = read.size;
+    top.s_axi_load_arburst = read.burst;
   }
 }
 
@@ -511,41 +517,63 @@ void LoadDriver::sample(Vmsm_top& top) {
   r_payload.push_back(top.s_axi_load_rresp);
   r_payload.push_back(top.s_axi_load_rlast);
   r_check_.sample(env_, top.s_axi_load_rvalid, rready_, r_payload);
-  if (write_) {
-    if (top.s_axi_load_awvalid && top.s_axi_load_awready) aw_sent_ = true;
-    if (wvalid_ && top.s_axi_load_wready) {
-      ++w_sent_;
-      wvalid_ = false;
+  char text[160];
+  if (!aw_queue_.empty() && top.s_axi_load_awvalid && top.s_axi_load_awready) {
+    b_queue_.push_back(aw_queue_.front());
+    aw_queue_.pop_front();
+    peak_writes = std::max(peak_writes, b_queue_.size());
+  }
+  if (!w_queue_.empty() && wvalid_ && top.s_axi_load_wready) {
+    wvalid_ = false;
+    if (++w_sent_ == w_queue_.front()->beats) {
+      w_queue_.pop_front();
+      w_sent_ = 0;
     }
   }
   if (top.s_axi_load_bvalid && bready_) {
-    if (!write_) {
+    if (b_queue_.empty()) {
       env_.error("load b: response with no write outstanding");
     } else {
-      if (w_sent_ < write_->beats || !aw_sent_) env_.error("load b: response before the last beat");
-      if (top.s_axi_load_bid != write_->id) env_.error("load b: bid does not match awid");
-      write_->resp = top.s_axi_load_bresp;
-      write_->done = true;
-      write_ = nullptr;
+      Burst& write = *b_queue_.front();
+      const bool data_done = std::find(w_queue_.begin(), w_queue_.end(), &write) == w_queue_.end();
+      if (!data_done) env_.error("load b: response before the last beat");
+      if (top.s_axi_load_bid != write.id) {
+        std::snprintf(text, sizeof text, "load b: bid 0x%02x, expected 0x%02x of the oldest write", top.s_axi_load_bid,
+                      write.id);
+        env_.error(text);
+      }
+      write.resp = top.s_axi_load_bresp;
+      write.done = true;
+      b_queue_.pop_front();
     }
   }
-  if (read_ && top.s_axi_load_arvalid && top.s_axi_load_arready) ar_sent_ = true;
+  if (!ar_queue_.empty() && top.s_axi_load_arvalid && top.s_axi_load_arready) {
+    r_queue_.push_back(ar_queue_.front());
+    ar_queue_.pop_front();
+    peak_reads = std::max(peak_reads, r_queue_.size());
+  }
   if (top.s_axi_load_rvalid && rready_) {
-    if (!read_ || !ar_sent_) {
+    if (r_queue_.empty()) {
       env_.error("load r: data with no read outstanding");
     } else {
-      if (top.s_axi_load_rid != read_->id) env_.error("load r: rid does not match arid");
-      const bool last = r_received_ + 1 == read_->beats;
+      Burst& read = *r_queue_.front();
+      if (top.s_axi_load_rid != read.id) {
+        std::snprintf(text, sizeof text, "load r: rid 0x%02x, expected 0x%02x of the oldest read", top.s_axi_load_rid,
+                      read.id);
+        env_.error(text);
+      }
+      const bool last = r_received_ + 1 == read.beats;
       if (bool(top.s_axi_load_rlast) != last) env_.error("load r: rlast on the wrong beat");
       Line line;
       get_wide(top.s_axi_load_rdata, line.data());
-      read_->data.push_back(line);
-      read_->beat_resp.push_back(top.s_axi_load_rresp);
-      read_->resp = std::max<uint8_t>(read_->resp, top.s_axi_load_rresp);
+      read.data.push_back(line);
+      read.beat_resp.push_back(top.s_axi_load_rresp);
+      read.resp = std::max<uint8_t>(read.resp, top.s_axi_load_rresp);
       ++r_received_;
       if (last) {
-        read_->done = true;
-        read_ = nullptr;
+        read.done = true;
+        r_queue_.pop_front();
+        r_received_ = 0;
       }
     }
   }
@@ -555,6 +583,7 @@ void LoadDriver::sample(Vmsm_top& top) {
 
 void StreamSink::reset() {
   expected_.clear();
+  packet_data_.clear();
   stall_cycles = 0;
   beat_ = 0;
   t_check_.reset();
@@ -626,6 +655,7 @@ void StreamSink::sample(Vmsm_top& top) {
     }
   }
   if (observed_beats_ == 0) std::memcpy(&packet_word_, data, 4);
+  if (packet.dump) packet_data_.insert(packet_data_.end(), data, data + 64);
   ++beat_;
   ++observed_beats_;
   if (print_packets && top.m_axis_out_tlast) {
@@ -639,6 +669,8 @@ void StreamSink::sample(Vmsm_top& top) {
   }
   if (top.m_axis_out_tlast) observed_beats_ = 0;
   if (beat_ == vector.beats || top.m_axis_out_tlast) {
+    if (packet.dump) env_.dump_vector(*packet.dump, packet_data_.data(), packet_data_.size());
+    packet_data_.clear();
     beat_ = 0;
     ++vectors;
     rows += packet.rows;
@@ -649,14 +681,14 @@ void StreamSink::sample(Vmsm_top& top) {
 // environment
 
 Env::Env(uint64_t seed, const std::vector<std::string>& plusargs)
-    : registers(model),
+    : registers(model, kMergeWindowReset),
       host(*this),
       sink(*this),
       table0(*this, 0),
       table1(*this, 1),
       axil(*this),
       load(*this),
-      tier_lines(32768),
+      tier_lines(kTierLines),
       random_(seed) {
   context_ = std::make_unique<VerilatedContext>();
   std::vector<const char*> argv{"tb"};
@@ -679,6 +711,12 @@ Env::Env(uint64_t seed, const std::vector<std::string>& plusargs)
   model.set_table_decoder(msm::decode_table);
   t.i_clk = 0;
   t.i_rst_n = 0;
+  for (const auto& arg : plusargs) {
+    if (arg.rfind("+pooldump=", 0) == 0) {
+      pool_dump_ = std::make_unique<PoolDump>();
+      if (!pool_dump_->open(arg.substr(10))) error("pool dump: " + pool_dump_->error());
+    }
+  }
 #if VM_TRACE
   // port-level waveform on request: +trace=FILE
   for (const auto& arg : plusargs) {
@@ -780,7 +818,6 @@ void Env::reset_all(uint32_t cycles) {
   expected_log.clear();
   log_seen.clear();
   staged_jobs = 0;
-  rows_uncertain = false;
   for (TableMemory* port : {&table0, &table1}) {
     port->beats = 0;
     port->bursts = 0;
@@ -874,15 +911,41 @@ uint8_t Env::load_write(uint32_t address, const std::vector<Line>& data, const s
   burst.strobes = strobes;
   load.start(&burst);
   wait_until([&] { return burst.done; }, 200000, "load write response");
-  if (size == 6 && burst_type == 1) {
-    for (uint32_t beat = 0; beat < burst.beats; ++beat) {
-      const uint64_t line = (address & ~63ull) / 64 + beat;
-      if (line < tier_lines && burst.resp != msm::reg::kSlvErr) {
-        tier.write_line(static_cast<uint32_t>(line), data[beat].data(), strobes[beat]);
-      }
+  note_load_write(burst);
+  return burst.resp;
+}
+
+void Env::note_load_write(const LoadDriver::Burst& burst) {
+  if (burst.size != 6 || burst.burst != 1 || burst.resp == msm::reg::kSlvErr) return;
+  for (uint32_t beat = 0; beat < burst.beats; ++beat) {
+    const uint64_t line = (burst.address & ~63ull) / 64 + beat;
+    if (line < tier_lines) tier.write_line(static_cast<uint32_t>(line), burst.data[beat].data(), burst.strobes[beat]);
+  }
+}
+
+void Env::check_load_read(const LoadDriver::Burst& burst) {
+  char text[160];
+  if (burst.data.size() != burst.beats) {
+    error("load read: " + std::to_string(burst.data.size()) + " beats of " + std::to_string(burst.beats));
+    return;
+  }
+  for (uint32_t beat = 0; beat < burst.beats; ++beat) {
+    const uint64_t line = (burst.address & ~63ull) / 64 + beat;
+    const bool inside = line < tier_lines;
+    const uint8_t expected_resp = inside ? msm::reg::kOkay : msm::reg::kDecErr;
+    if (burst.beat_resp[beat] != expected_resp) {
+      std::snprintf(text, sizeof text, "load read id 0x%02x line %llu: resp %u, expected %u", burst.id,
+                    static_cast<unsigned long long>(line), burst.beat_resp[beat], expected_resp);
+      error(text);
+    }
+    Line zero{};
+    const uint8_t* expected = inside ? tier.line(static_cast<uint32_t>(line)) : zero.data();
+    if (std::memcmp(burst.data[beat].data(), expected, 64) != 0) {
+      std::snprintf(text, sizeof text, "load read id 0x%02x beat %u (line %llu): data differs from what was written",
+                    burst.id, beat, static_cast<unsigned long long>(line));
+      error(text);
     }
   }
-  return burst.resp;
 }
 
 uint8_t Env::load_read(uint32_t address, uint32_t beats, std::vector<Line>& data, uint32_t size,
@@ -932,17 +995,19 @@ unsigned Env::submit(const msm::JobDesc& job, bool advance) {
       result.log.push_back(msm::LogEntry{msm::LogSource::kOutput, desc.tag, 0, 0, msm::kCauseOutResp});
     }
   }
+  if (pool_dump_) record->dump = dump_entries(result);
   if (!desc.memory_mode) {
-    for (const auto& vector : result.vectors) sink.expect(ExpectedPacket{desc.tag, vector.length, &vector, desc.copy});
+    for (size_t v = 0; v < result.vectors.size(); ++v) {
+      const msm::ExpectedVector& vector = result.vectors[v];
+      const DumpEntry* dump = record->dump.empty() ? nullptr : &record->dump[v];
+      sink.expect(ExpectedPacket{desc.tag, vector.length, &vector, desc.copy, dump});
+    }
   }
   expected_log.insert(expected_log.end(), result.log.begin(), result.log.end());
   expected_errors += result.log.size();
   expected_bags += result.vectors.size();
   expected_rows_on += result.stats.rows_onchip;
   expected_rows_off += result.stats.rows_offchip;
-  for (const auto& vector : result.vectors) {
-    if (vector.cause & msm::kCauseCsrResp) rows_uncertain = true;
-  }
 
   record->entry = (registers.producer() + staged_jobs) & 63;
   const msm::DescriptorWords words = msm::encode_job(job);
@@ -978,6 +1043,11 @@ void Env::complete_through(uint32_t consumer) {
     }
     if (result.desc.memory_mode && !result.aborted) {
       uint64_t beat = 0;
+      for (size_t v = 0, first = 0; v < job.dump.size(); first += result.vectors[v].beats, ++v) {
+        std::vector<uint8_t> out(64ull * result.vectors[v].beats);
+        host.memory.read(result.desc.out_addr + 64 * first, out.data(), out.size());
+        dump_vector(job.dump[v], out.data(), out.size());
+      }
       for (const auto& vector : result.vectors) {
         for (uint32_t b = 0; b < vector.beats; ++b, ++beat) {
           const uint64_t address = result.desc.out_addr + 64 * beat;
@@ -1116,15 +1186,10 @@ void Env::check_counters() {
                   static_cast<unsigned long long>(since_reset()));
     error(text);
   }
-  // rows of a bag whose CSR read failed may or may not be dispatched
-  if (!rows_uncertain) {
-    expect(msm::reg::kOnRows, expected_rows_on, "ON_ROWS");
-    expect(msm::reg::kOffRows, expected_rows_off, "OFF_ROWS");
-    expect(msm::reg::kMerges, expected_rows_off - table0.bursts - table1.bursts, "MERGES");
-  } else {
-    const uint32_t off_rows = read(msm::reg::kOffRows);
-    expect(msm::reg::kMerges, off_rows - table0.bursts - table1.bursts, "MERGES");
-  }
+  // every off-chip row either issues a read or joins one in flight
+  expect(msm::reg::kOnRows, expected_rows_on, "ON_ROWS");
+  expect(msm::reg::kOffRows, expected_rows_off, "OFF_ROWS");
+  expect(msm::reg::kMerges, expected_rows_off - table0.bursts - table1.bursts, "MERGES");
 }
 
 void Env::describe_bag(unsigned copy, const msm::ExpectedVector& vector) {
@@ -1143,6 +1208,62 @@ void Env::describe_bag(unsigned copy, const msm::ExpectedVector& vector) {
                 static_cast<unsigned>(entry.ranges[r].format));
   }
   std::printf("\n");
+}
+
+std::vector<DumpEntry> Env::dump_entries(const msm::JobResult& result) {
+  std::vector<DumpEntry> entries;
+  const msm::JobDesc& desc = result.desc;
+  for (const auto& vector : result.vectors) {
+    const msm::TableDesc& table = result.table_list[vector.position];
+    const msm::MapEntry& map = model.map(desc.copy, vector.table);
+    DumpEntry entry;
+    entry.header.tag = static_cast<uint16_t>(desc.tag);
+    entry.header.pool = static_cast<uint8_t>(table.mode);
+    entry.header.ofmt = desc.bf16_out ? 1 : 0;
+    entry.header.sample = vector.sample;
+    entry.header.table = static_cast<uint16_t>(vector.table);
+    entry.header.position = static_cast<uint16_t>(vector.position);
+    entry.header.dim = static_cast<uint16_t>(map.dim);
+    entry.header.n = static_cast<uint16_t>(vector.length);
+    entry.header.poison = vector.poison;
+    if (!vector.poison) {
+      const uint32_t begin = host.memory.read32((table.offsets + 4ull * vector.sample) & msm::kAddressMask);
+      for (size_t i = 0; i < vector.indices.size(); ++i) {
+        const msm::RowLookup lookup = model.lookup(map, vector.indices[i]);
+        PoolDump::Row row;
+        row.fmt = static_cast<uint8_t>(lookup.format);
+        row.tier = lookup.tier == msm::Tier::kOnChip ? 1 : 0;
+        row.index = vector.indices[i];
+        if (table.mode == msm::PoolMode::kWeightedSum) {
+          row.weight = host.memory.read32((table.weights + 4ull * (begin + i)) & msm::kAddressMask);
+        }
+        row.bytes.resize(64ull * lookup.lines);
+        for (uint32_t l = 0; l < lookup.lines; ++l) {
+          if (lookup.tier == msm::Tier::kOnChip) {
+            std::memcpy(&row.bytes[64ull * l], tier.line(static_cast<uint32_t>(lookup.line) + l), 64);
+          } else {
+            offchip.read((lookup.line + l) * 64, &row.bytes[64ull * l], 64);
+          }
+        }
+        entry.rows.push_back(std::move(row));
+      }
+    }
+    entries.push_back(std::move(entry));
+  }
+  return entries;
+}
+
+void Env::dump_vector(const DumpEntry& entry, const uint8_t* out, size_t bytes) {
+  if (!pool_dump_) return;
+  if (!pool_dump_->add_vector(entry.header, entry.rows, out, bytes)) error("pool dump: " + pool_dump_->error());
+}
+
+void Env::close_dump() {
+  if (!pool_dump_) return;
+  const uint32_t count = pool_dump_->count();
+  if (!pool_dump_->close()) error("pool dump: " + pool_dump_->error());
+  std::printf("  pool dump: %u vectors\n", count);
+  pool_dump_.reset();
 }
 
 void Env::check_idle() {

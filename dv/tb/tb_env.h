@@ -15,12 +15,26 @@
 #include "msm_model.h"
 #include "msm_regs_model.h"
 #include "msm_spec.h"
+#include "pool_dump.h"
 #include "verilated.h"
 #if VM_TRACE
 #include "verilated_vcd_c.h"
 #endif
 
+// build size, set by the make target to match the -G parameters of the model
+#ifndef TB_NUM_BANKS
+#define TB_NUM_BANKS 16
+#endif
+#ifndef TB_LANDING_BYTES
+#define TB_LANDING_BYTES 65536
+#endif
+
 namespace tb {
+
+constexpr uint32_t kNumBanks = TB_NUM_BANKS;
+constexpr uint32_t kTierLines = kNumBanks * 2048;
+constexpr uint32_t kLandingLines = TB_LANDING_BYTES / 64;
+constexpr uint32_t kMergeWindowReset = kLandingLines * 3 / 16;
 
 using Line = std::array<uint8_t, 64>;
 
@@ -219,7 +233,8 @@ class RegisterDriver {
   StabilityCheck r_check_;
 };
 
-// AXI4 manager on the load port
+// AXI4 manager on the load port; several bursts may be outstanding on each
+// channel, and responses must come back in the order the bursts were accepted
 class LoadDriver {
  public:
   explicit LoadDriver(Env& env) : env_(env), b_check_("load b"), r_check_("load r") {}
@@ -238,17 +253,22 @@ class LoadDriver {
   };
   void reset();
   void start(Burst* burst);
-  bool busy() const { return write_ != nullptr || read_ != nullptr; }
+  bool busy() const { return !aw_queue_.empty() || !w_queue_.empty() || !b_queue_.empty() || !ar_queue_.empty() ||
+                             !r_queue_.empty(); }
   void drive(Vmsm_top& top);
   void sample(Vmsm_top& top);
+  // most bursts accepted and not yet answered, per channel
+  size_t peak_writes = 0;
+  size_t peak_reads = 0;
 
  private:
   Env& env_;
-  Burst* write_ = nullptr;
-  Burst* read_ = nullptr;
-  bool aw_sent_ = false;
+  std::deque<Burst*> aw_queue_;
+  std::deque<Burst*> w_queue_;
+  std::deque<Burst*> b_queue_;
+  std::deque<Burst*> ar_queue_;
+  std::deque<Burst*> r_queue_;
   uint32_t w_sent_ = 0;
-  bool ar_sent_ = false;
   uint32_t r_received_ = 0;
   bool bready_ = false;
   bool rready_ = false;
@@ -257,11 +277,18 @@ class LoadDriver {
   StabilityCheck r_check_;
 };
 
+// a vector's rows as the block read them, for the pooled-result dump
+struct DumpEntry {
+  PoolDump::Vector header;
+  std::vector<PoolDump::Row> rows;
+};
+
 struct ExpectedPacket {
   uint32_t tag = 0;
   uint32_t rows = 0;
   const msm::ExpectedVector* vector = nullptr;
   unsigned copy = 0;
+  const DumpEntry* dump = nullptr;
 };
 
 // AXI4-Stream sink with random backpressure and the vector scoreboard
@@ -288,6 +315,7 @@ class StreamSink {
   uint32_t packet_word_ = 0;
   bool described_ = false;
   uint32_t observed_beats_ = 0;
+  std::vector<uint8_t> packet_data_;
   bool tready_ = false;
   StabilityCheck t_check_;
 };
@@ -298,6 +326,7 @@ struct JobRecord {
   unsigned entry = 0;
   bool completed = false;
   bool write_error = false;
+  std::vector<DumpEntry> dump;
 };
 
 class Env {
@@ -328,6 +357,9 @@ class Env {
                      uint32_t size = 6, uint32_t burst = 1);
   uint8_t load_read(uint32_t address, uint32_t beats, std::vector<Line>& data, uint32_t size = 6,
                     uint32_t burst = 1);
+  // tier image after a completed load write; a completed load read against it
+  void note_load_write(const LoadDriver::Burst& burst);
+  void check_load_read(const LoadDriver::Burst& burst);
 
   // jobs
   unsigned submit(const msm::JobDesc& job, bool advance = true);
@@ -339,6 +371,10 @@ class Env {
   void check_counters();
   void check_idle();
   void describe_bag(unsigned copy, const msm::ExpectedVector& vector);
+
+  // pooled-result dump of the vectors as they leave the block (+pooldump=FILE)
+  void dump_vector(const DumpEntry& entry, const uint8_t* out, size_t bytes);
+  void close_dump();
 
   Vmsm_top& top() { return *top_; }
   Random& random() { return random_; }
@@ -368,7 +404,6 @@ class Env {
   uint64_t expected_bags = 0;
   uint64_t expected_rows_on = 0;
   uint64_t expected_rows_off = 0;
-  bool rows_uncertain = false;
   std::vector<msm::LogEntry> expected_log;
   std::vector<msm::LogEntry> log_seen;
 
@@ -380,6 +415,9 @@ class Env {
  private:
   void check_reset_outputs();
   void complete_through(uint32_t consumer);
+  std::vector<DumpEntry> dump_entries(const msm::JobResult& result);
+
+  std::unique_ptr<PoolDump> pool_dump_;
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vmsm_top> top_;

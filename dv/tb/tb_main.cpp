@@ -89,6 +89,7 @@ int main(int argc, char** argv) {
       } catch (const std::exception& stop) {
         env.error(std::string("test stopped: ") + stop.what());
       }
+      env.close_dump();
       errors = env.reporter.errors();
       cycles = env.now();
     }

@@ -3,6 +3,8 @@
 #include <algorithm>
 #include <cstdio>
 #include <cstring>
+#include <memory>
+#include <stdexcept>
 
 #include "msm_fp.h"
 #include "tb_workload.h"
@@ -33,6 +35,10 @@ msm::MapEntry mixed_table(Workload& work, uint32_t dim, RowFormat format, uint32
   }
   return work.place(dim, plan);
 }
+
+// rows per range for random tables, smaller at the reduced tier size so that
+// three jobs of on-chip ranges fit in the tier
+uint32_t tier_scaled(uint32_t rows) { return kNumBanks >= 16 ? rows : std::max(2u, rows / 3); }
 
 uint32_t table_rows(const msm::MapEntry& entry) { return entry.count ? entry.ranges[entry.count - 1].last_row + 1 : 0; }
 
@@ -139,35 +145,77 @@ void test_registers(Env& env) {
   expect_read(msm::reg::kErrlogOverflow, 0, 0);
   expect_read(msm::reg::kErrlogHead0, 0, 0);
   expect_read(msm::reg::kErrlogHead1, 0, 0);
-  expect_read(msm::reg::kErrlogPop, 0, 0);
+  expect_read(msm::reg::kErrlogPop, 0, msm::reg::kSlvErr);
+  expect_read(msm::reg::kErrlogPop + 3, 0, msm::reg::kSlvErr);
   expect_read(msm::reg::kEccAddr, 0, 0);
   for (uint32_t address = msm::reg::kOnBusy; address <= msm::reg::kErrors; address += 4) expect_read(address, 0, 0);
   const uint32_t cycles = env.read(msm::reg::kCycles);
   if (cycles == 0) env.error("CYCLES does not count");
 
-  // unmapped addresses, read-only and write-only registers, strobes
+  // unmapped addresses are refused with every strobe pattern
   for (uint32_t address : {0x001Cu, 0x0028u, 0x00FCu, 0x01C0u, 0x0300u, 0x0408u, 0x040Cu, 0x0428u, 0x043Cu,
                            0x0480u, 0x0800u, 0x0FFCu, 0x2000u, 0xFFFCu}) {
     expect_read(address, 0, msm::reg::kSlvErr);
     env.write_checked(address, 0xFFFFFFFF);
+    env.write_checked(address, 0xFFFFFFFF, static_cast<uint8_t>(env.random().below(15)));
   }
-  env.write_checked(msm::reg::kId, 0);
+
+  // read-only registers refuse writes and keep their value
+  std::vector<uint32_t> read_only{msm::reg::kId,           msm::reg::kStatus,          msm::reg::kRingCons,
+                                  msm::reg::kErrlogCount,  msm::reg::kErrlogOverflow, msm::reg::kErrlogHead0,
+                                  msm::reg::kErrlogHead1,  msm::reg::kEccAddr,        msm::reg::kJobStatus,
+                                  msm::reg::kJobStatus + 4 * 37, msm::reg::kJobStatus + 4 * 63};
+  for (uint32_t address = msm::reg::kCycles; address <= msm::reg::kErrors; address += 4) read_only.push_back(address);
+  for (uint32_t address : read_only) env.write_checked(address, 0x5A5A5A5A);
+  env.write_checked(msm::reg::kId + 2, 0);
   env.read_checked(msm::reg::kId);
-  env.write_checked(msm::reg::kRingCons, 5);
+  expect_read(msm::reg::kStatus, msm::reg::kStatusIdle, 0);
   expect_read(msm::reg::kRingCons, 0, 0);
+  expect_read(msm::reg::kErrlogCount, 0, 0);
+  expect_read(msm::reg::kErrlogHead0, 0, 0);
+  expect_read(msm::reg::kEccAddr, 0, 0);
+  for (uint32_t address = msm::reg::kOnBusy; address <= msm::reg::kErrors; address += 4) expect_read(address, 0, 0);
+
+  // a write with any strobe low is refused: every partial pattern on every
+  // kind of writable register, and on the write-only and W1C registers
+  for (uint8_t strobe = 0; strobe < 0xF; ++strobe) {
+    env.write_checked(msm::reg::kCtrl, 0xFFFFFFFF, strobe);
+    env.write_checked(msm::reg::kMergeWindow, 0x12345678, strobe);
+    env.write_checked(msm::reg::kSchedMargin, 0x12345678, strobe);
+    env.write_checked(msm::reg::kMapMeta, 0xFFFFFFFF, strobe);
+    env.write_checked(msm::reg::kIrqEnable, 0xFFFFFFFF, strobe);
+    env.write_checked(msm::reg::kRingProd, 1, strobe);
+    env.write_checked(msm::reg::kMapStage + 4 * strobe, 0xA5A5A5A5, strobe);
+    env.write_checked(msm::reg::kRing + 64 * 11 + 4 * strobe, 0xA5A5A5A5, strobe);
+    env.write_checked(msm::reg::kIrqStatus, 3, strobe);
+    env.write_checked(msm::reg::kErrlogPop, 1, strobe);
+  }
+  for (uint32_t address : {msm::reg::kCtrl, msm::reg::kMergeWindow, msm::reg::kSchedMargin, msm::reg::kMapMeta,
+                           msm::reg::kIrqEnable, msm::reg::kRingProd}) {
+    env.read_checked(address);
+  }
+  // full writes then partial ones: the value of the full write stays
+  env.write_checked(msm::reg::kMergeWindow, 0x155);
+  env.write_checked(msm::reg::kSchedMargin, 0x2AA);
+  env.write_checked(msm::reg::kMergeWindow, 0xFFFFFFFF, 0x1);
+  env.write_checked(msm::reg::kSchedMargin, 0xFFFFFFFF, 0x2);
+  env.read_checked(msm::reg::kMergeWindow);
+  env.read_checked(msm::reg::kSchedMargin);
+  for (unsigned w = 0; w < 16; ++w) env.write_checked(msm::reg::kMapStage + 4 * w, 0x0F0F0000u + w);
+  for (unsigned w = 0; w < 16; ++w) env.write_checked(msm::reg::kMapStage + 4 * w, 0xFFFFFFFF, 0x3);
+  for (unsigned w = 0; w < 16; ++w) env.read_checked(msm::reg::kMapStage + 4 * w);
   env.write_checked(msm::reg::kMergeWindow, 0xFFFFFFFF);
   env.read_checked(msm::reg::kMergeWindow);
-  env.write_checked(msm::reg::kSchedMargin, 0x12345678, 0x1);
-  env.read_checked(msm::reg::kSchedMargin);
-  env.write_checked(msm::reg::kCtrl, 0xFFFFFFFF, 0x0);
-  env.read_checked(msm::reg::kCtrl);
   env.write_checked(msm::reg::kMapMeta, 0xFFFFFFFF);
   env.read_checked(msm::reg::kMapMeta);
   env.write_checked(msm::reg::kIrqEnable, 0xFFFFFFFF);
   env.read_checked(msm::reg::kIrqEnable);
   env.write_checked(msm::reg::kIrqEnable, 0);
+  env.write_checked(msm::reg::kIrqStatus, 3);
+  expect_read(msm::reg::kIrqStatus, 0, 0);
   env.write_checked(msm::reg::kErrlogPop, 1);
   expect_read(msm::reg::kErrlogCount, 0, 0);
+  expect_read(msm::reg::kErrlogOverflow, 0, 0);
 
   // address bits 1:0 are ignored
   expect_read(msm::reg::kId + 1, msm::reg::kIdValue, 0);
@@ -197,9 +245,16 @@ void test_registers(Env& env) {
   env.commit_map(0, 3, bad, false);
   env.write_checked(msm::reg::kMapCmd, 3);
   env.read_checked(msm::reg::kMapMeta);
-  // a command write with no strobe high starts nothing
+  // a command write with a strobe low is refused and starts nothing: no
+  // read-back into the staging registers and no commit
   env.write_checked(msm::reg::kMapMeta, 0);
   env.write_checked(msm::reg::kMapCmd, 77 | (1u << 8), 0);
+  env.write_checked(msm::reg::kMapCmd, 77 | (1u << 8), 0x7);
+  env.read_checked(msm::reg::kMapMeta);
+  env.read_checked(msm::reg::kMapCmd);
+  env.write_checked(msm::reg::kMapMeta, msm::encode_map_meta(entry));
+  env.write_checked(msm::reg::kMapCmd, 78 | (1u << 8) | msm::reg::kMapCmdWrite, 0xD);
+  env.write_checked(msm::reg::kMapCmd, 78 | (1u << 8));
   env.read_checked(msm::reg::kMapMeta);
   // job ring words read back as written
   for (unsigned w = 0; w < 16; ++w) env.write_checked(msm::reg::kRing + 64 * 9 + 4 * w, 0x01010101u * w);
@@ -551,6 +606,7 @@ void test_csr_errors(Env& env) {
   work.flush_tier();
   Bags bags;
   for (int s = 0; s < 40; ++s) bags.push_back({work.random_bag(env.random().range(0, 30), 100)});
+  bags[33] = {work.random_bag(40, 100)};
   JobOptions options;
   options.tag = 0x70;
   msm::JobDesc job = work.build_job(options, {TableUse{30}}, bags);
@@ -561,6 +617,17 @@ void test_csr_errors(Env& env) {
   env.host.read_errors.set((desc.offsets & ~3ull) + 4 * 20, msm::reg::kSlvErr);
   const uint32_t late = env.host.memory.read32((desc.offsets & ~3ull) + 4 * 33);
   env.host.read_errors.set((desc.indices & ~3ull) + 4ull * late, msm::reg::kDecErr);
+  // bag 33 spans three index lines: its rows outside the failed line are
+  // still fetched, one of them an address error and one a failing row read
+  const uint64_t tail = (desc.indices & ~3ull) + 4ull * (late + 39);
+  env.host.memory.write32(tail, 100 + env.random().below(50));
+  for (uint32_t k = late + 20; k < late + 39; ++k) {
+    const msm::RowLookup row = env.model.lookup(entry, env.host.memory.read32((desc.indices & ~3ull) + 4ull * k));
+    if (!row.address_error && row.tier == Tier::kOffChip) {
+      env.offchip_errors.set(row.line * 64, msm::reg::kSlvErr);
+      break;
+    }
+  }
   env.submit(job);
   finish(env);
 }
@@ -931,6 +998,113 @@ void test_load_port(Env& env) {
   finish(env);
 }
 
+// several load bursts of 1 to 256 beats outstanding on each channel at once;
+// bursts in flight together touch disjoint lines, so each result is defined
+void test_load_bursts(Env& env) {
+  start(env);
+  Random& random = env.random();
+  const uint32_t tail = env.tier_lines - 8;
+  uint32_t next_line = random.below(64);
+  auto region = [&](uint32_t beats) {
+    const uint32_t first = next_line;
+    next_line += beats + random.below(4);
+    if (next_line > tail) throw std::runtime_error("test construction: load regions past the tier");
+    return first;
+  };
+  auto write_burst = [&](uint32_t line, uint32_t beats, bool partial) {
+    auto burst = std::make_unique<LoadDriver::Burst>();
+    burst->write = true;
+    burst->id = random.below(256);
+    burst->address = line * 64 + (random.chance(0.3) ? random.below(64) : 0);
+    burst->beats = beats;
+    burst->data.resize(beats);
+    for (auto& data : burst->data) {
+      for (auto& byte : data) byte = static_cast<uint8_t>(random.next());
+    }
+    for (uint32_t b = 0; b < beats; ++b) {
+      burst->strobes.push_back(!partial ? ~0ull : random.chance(0.2) ? ~0ull : random.chance(0.2) ? 0 : random.next());
+    }
+    return burst;
+  };
+  auto read_burst = [&](uint32_t line, uint32_t beats) {
+    auto burst = std::make_unique<LoadDriver::Burst>();
+    burst->id = random.below(256);
+    burst->address = line * 64 + (random.chance(0.3) ? random.below(64) : 0);
+    burst->beats = beats;
+    return burst;
+  };
+  auto lengths = [&](uint32_t count) {
+    std::vector<uint32_t> beats{256, 1};
+    while (beats.size() < count) beats.push_back(random.chance(0.5) ? random.range(2, 64) : random.range(65, 256));
+    return beats;
+  };
+  struct Placed {
+    uint32_t line;
+    uint32_t beats;
+  };
+  using Bursts = std::vector<std::unique_ptr<LoadDriver::Burst>>;
+  auto run = [&](Bursts& bursts, uint8_t expected, const char* what) {
+    for (auto& burst : bursts) env.load.start(burst.get());
+    env.wait_until([&] {
+      return std::all_of(bursts.begin(), bursts.end(), [](const auto& burst) { return burst->done; });
+    }, 400000, what);
+    for (auto& burst : bursts) {
+      if (burst->write) {
+        if (burst->resp != expected) {
+          env.error(std::string(what) + ": write id " + std::to_string(burst->id) + " response " +
+                    std::to_string(burst->resp) + ", expected " + std::to_string(expected));
+        }
+        env.note_load_write(*burst);
+      }
+    }
+    for (auto& burst : bursts) {
+      if (!burst->write) env.check_load_read(*burst);
+    }
+  };
+
+  // full-line writes, six outstanding
+  std::vector<Placed> first;
+  Bursts bursts;
+  for (uint32_t beats : lengths(6)) {
+    first.push_back({region(beats), beats});
+    bursts.push_back(write_burst(first.back().line, beats, false));
+  }
+  run(bursts, msm::reg::kOkay, "full-line load writes");
+
+  // reads of those lines beside writes of new lines, one running past the tier
+  std::vector<Placed> second;
+  bursts.clear();
+  for (const auto& placed : first) bursts.push_back(read_burst(placed.line, placed.beats));
+  for (uint32_t beats : lengths(5)) {
+    second.push_back({region(beats), beats});
+    bursts.push_back(write_burst(second.back().line, beats, false));
+  }
+  run(bursts, msm::reg::kOkay, "load reads beside writes");
+  bursts.clear();
+  bursts.push_back(write_burst(tail, 16, false));
+  run(bursts, msm::reg::kDecErr, "load write past the tier");
+  bursts.clear();
+  bursts.push_back(read_burst(tail, 16));
+  run(bursts, msm::reg::kOkay, "load read past the tier");
+
+  // partial strobes on written lines beside reads of other lines
+  bursts.clear();
+  for (const auto& placed : second) bursts.push_back(write_burst(placed.line, placed.beats, true));
+  for (const auto& placed : first) {
+    const uint32_t skip = random.below(placed.beats);
+    bursts.push_back(read_burst(placed.line + skip, placed.beats - skip));
+  }
+  run(bursts, msm::reg::kOkay, "partial load writes beside reads");
+
+  // everything read back, eight reads outstanding
+  bursts.clear();
+  for (const auto& set : {first, second}) {
+    for (const auto& placed : set) bursts.push_back(read_burst(placed.line, placed.beats));
+  }
+  run(bursts, msm::reg::kOkay, "load read-back");
+  std::printf("  at most %zu writes and %zu reads outstanding\n", env.load.peak_writes, env.load.peak_reads);
+}
+
 void test_interrupts(Env& env) {
   start(env);
   env.write_checked(msm::reg::kIrqEnable, msm::reg::kIrqJobDone);
@@ -1246,6 +1420,7 @@ void test_random_mix(Env& env) {
     scenario.bf16_out = random.chance(0.5);
     scenario.memory_mode = random.chance(0.4);
     scenario.dims = {random.range(1, 256), random.range(1, 256)};
+    scenario.rows_per_range = tier_scaled(scenario.rows_per_range);
     scenario.first_table = 40 * j;
     scenario.tag = 0x900 + j;
     jobs.push_back(scenario_job(env, work, scenario));
@@ -1300,7 +1475,7 @@ void test_random_errors(Env& env) {
     scenario.bf16_out = random.chance(0.5);
     scenario.dims = {random.range(1, 256), random.range(1, 256)};
     scenario.ranges = random.range(1, 8);
-    scenario.rows_per_range = random.range(2, 20);
+    scenario.rows_per_range = random.range(2, tier_scaled(20));
     scenario.first_table = 60 * j;
     scenario.tag = 0xB00 + j;
     scenario.max_length = 30;
@@ -1494,6 +1669,7 @@ const std::vector<TestCase>& test_cases() {
       {"shared_storage", test_shared_storage, 400000},
       {"same_row_1024", test_same_row_1024, 400000},
       {"load_port", test_load_port, 400000},
+      {"load_bursts", test_load_bursts, 600000},
       {"merge_disabled", test_merge_disabled, 400000},
       {"sched_settings", test_sched_settings, 600000},
       {"ring_wrap", test_ring_wrap, 1500000},

@@ -7,6 +7,19 @@ DV_SEED ?= 1
 DV_RANDOM_SEEDS ?= 2 3 4 5 6 7 8 9 10 11 12 13
 DV_JOBS ?= 8
 DV_PERF_TESTS := perf_offchip perf_offchip_full_credit perf_mixed perf_mixed_full_credit
+PYTHON ?= python3
+
+# reduced size: the model built with these parameters, and the testbench told
+# the same sizes (2 banks of 2048 tier lines, 256 landing lines)
+DV_BUILD_REDUCED ?= $(BUILD)/tb_reduced
+DV_REDUCED_PARAMS := -GNUM_BANKS=2 -GLANDING_BYTES=16384
+DV_REDUCED_DEFINES := -DTB_NUM_BANKS=2 -DTB_LANDING_BYTES=16384
+DV_REDUCED_TESTS := registers random_mix random_errors duplicate_rows row_errors back_to_back memory_mode \
+	address_errors load_port load_bursts
+DV_REDUCED_SEEDS ?= 2 3 4 5
+
+# tests whose pooled vectors are also checked against float64 sums
+DV_POOL_TESTS := random_mix fp32_rows fp16_rows int8_rows mean_pool weighted_pool
 DV_RTL_FILES := -f rtl/msm_top.f -f rtl/macros/macros.f
 
 DV_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -ffp-contract=off
@@ -18,7 +31,8 @@ DV_HEADERS := $(wildcard $(DV_DIR)/model/*.h $(DV_DIR)/tb/*.h)
 DV_VERILATOR_FLAGS := --cc --exe --build --assert -Wno-fatal --x-assign unique --x-initial unique \
 	--top-module msm_top -j $(DV_JOBS) -CFLAGS "$(DV_CXXFLAGS) -I$(abspath $(DV_DIR))/model -I$(abspath $(DV_DIR))/tb"
 
-.PHONY: dv-model-test dv-build dv-test dv-perf dv-clean dv-trace-build
+.PHONY: dv-model-test dv-build dv-test dv-perf dv-clean dv-trace-build dv-build-reduced dv-test-reduced \
+	dv-pool-check
 
 $(DV_BUILD)/model_test: $(DV_MODEL_SRC) $(DV_DIR)/model/msm_model_test.cpp $(DV_HEADERS) sw/msm_regs.h
 	@mkdir -p $(DV_BUILD)
@@ -34,6 +48,14 @@ $(DV_BUILD)/obj/tb: $(DV_MODEL_SRC) $(DV_TB_SRC) $(DV_HEADERS) $(filter %.sv %.v
 		{ tail -40 $(DV_BUILD)/verilate.log; exit 1; }
 
 dv-build: $(DV_BUILD)/obj/tb
+
+$(DV_BUILD_REDUCED)/obj/tb: $(DV_MODEL_SRC) $(DV_TB_SRC) $(DV_HEADERS) $(filter %.sv %.v,$(shell cat rtl/msm_top.f rtl/macros/macros.f 2>/dev/null))
+	@mkdir -p $(DV_BUILD_REDUCED)
+	verilator $(DV_VERILATOR_FLAGS) $(DV_REDUCED_PARAMS) -CFLAGS "$(DV_REDUCED_DEFINES)" -Mdir $(DV_BUILD_REDUCED)/obj \
+		-o tb $(DV_RTL_FILES) $(abspath $(DV_TB_SRC) $(DV_MODEL_SRC)) > $(DV_BUILD_REDUCED)/verilate.log 2>&1 || \
+		{ tail -40 $(DV_BUILD_REDUCED)/verilate.log; exit 1; }
+
+dv-build-reduced: $(DV_BUILD_REDUCED)/obj/tb
 
 # port-level waveforms: run $(DV_BUILD)/obj_trace/tb +test=NAME +trace=FILE.vcd
 dv-trace-build:
@@ -53,6 +75,31 @@ dv-test: dv-build
 	 xargs -P $(DV_JOBS) -n 2 sh -c '$(DV_BUILD)/obj/tb +test=$$0 +seed=$$1 +verilator+rand+reset+2 \
 	   > $(DV_BUILD)/logs/$$0.$$1.log 2>&1; grep -h -E "^(PASS|FAIL) |PERF" $(DV_BUILD)/logs/$$0.$$1.log'
 	@$(DV_DIR)/tb/summary.sh $(DV_BUILD)/logs $(DV_DIR)/tests/known_failures.txt
+
+# the representative subset at the reduced size
+dv-test-reduced: dv-build-reduced
+	@mkdir -p $(DV_BUILD_REDUCED)/logs
+	@rm -f $(DV_BUILD_REDUCED)/logs/*.log
+	@{ for test in $(DV_REDUCED_TESTS); do echo "$$test $(DV_SEED)"; done; \
+	   for test in $(filter random_%,$(DV_REDUCED_TESTS)); do \
+	     for seed in $(DV_REDUCED_SEEDS); do echo "$$test $$seed"; done; done; } | \
+	 xargs -P $(DV_JOBS) -n 2 sh -c '$(DV_BUILD_REDUCED)/obj/tb +test=$$0 +seed=$$1 +verilator+rand+reset+2 \
+	   > $(DV_BUILD_REDUCED)/logs/$$0.$$1.log 2>&1; grep -h -E "^(PASS|FAIL) " $(DV_BUILD_REDUCED)/logs/$$0.$$1.log'
+	@$(DV_DIR)/tb/summary.sh $(DV_BUILD_REDUCED)/logs $(DV_DIR)/tests/known_failures.txt reduced
+
+# pooled vectors of the data tests against float64 sums; the testbench's own
+# verdict is left to dv-test, and a missing or empty dump fails the check
+dv-pool-check: dv-build
+	@mkdir -p $(DV_BUILD)/pool
+	@rm -f $(DV_BUILD)/pool/*.dump $(DV_BUILD)/pool/*.log $(DV_BUILD)/pool/*.check
+	@for test in $(DV_POOL_TESTS); do echo $$test; done | \
+	 xargs -P $(DV_JOBS) -n 1 sh -c '$(DV_BUILD)/obj/tb +test=$$0 +seed=$(DV_SEED) +verilator+rand+reset+2 \
+	   +pooldump=$(DV_BUILD)/pool/$$0.dump > $(DV_BUILD)/pool/$$0.log 2>&1; true'
+	@status=0; for test in $(DV_POOL_TESTS); do \
+		if $(PYTHON) $(DV_DIR)/py/pool_check.py $(DV_BUILD)/pool/$$test.dump > $(DV_BUILD)/pool/$$test.check 2>&1; \
+		then echo "PASS pool check $$test: $$(tail -1 $(DV_BUILD)/pool/$$test.check)"; \
+		else echo "FAIL pool check $$test:"; tail -20 $(DV_BUILD)/pool/$$test.check; status=1; fi; \
+	done; exit $$status
 
 dv-perf: dv-build
 	@mkdir -p $(DV_BUILD)/logs
