@@ -926,7 +926,7 @@ MAP_META and MAP_CMD
    * - ``busy``
      - 31
      - 0
-     - RO, 1 while a command is in progress
+     - 1 while a command is in progress; the value written is ignored
 
 Every ``MAP_CMD`` write starts a command unless it is refused. Only commits
 can be refused, and a read-back never is. The write response returns when the
