@@ -245,7 +245,7 @@ module msm_landing
       cred_r  <= '0;
       merge_r <= 1'b0;
       wait_r  <= 1'b0;
-      idle_r  <= 1'b0;
+      idle_r  <= 1'b1;
     end else begin
       cred_r <= cred_nxt;
       merge_r <= merge_valid;

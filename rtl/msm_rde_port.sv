@@ -63,6 +63,7 @@ module msm_rde_port
   logic                  free_pop;
   logic [  TBL_ID_W-1:0] free_id;
   logic [FREE_CNT_W-1:0] free_count;
+  logic                  ids_home;
 
   // address channel
   typedef struct packed {
@@ -274,8 +275,9 @@ module msm_rde_port
   assign o_beat = out_beat_r;
   assign o_id_ret = id_ret_r;
 
-  assign o_idle = init_done_r && free_count == FREE_CNT_W'(TBL_IDS) && !m_axi_arvalid
-               && !r1_valid_r && !q_pop_valid && !out_valid_r;
+  // no request is taken while the free list fills, so no id can be out then
+  assign ids_home = !init_done_r || free_count == FREE_CNT_W'(TBL_IDS);
+  assign o_idle = ids_home && !m_axi_arvalid && !r1_valid_r && !q_pop_valid && !out_valid_r;
 
 `ifndef SYNTHESIS
   logic [TBL_IDS-1:0] outstanding_r;

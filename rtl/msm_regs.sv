@@ -144,7 +144,7 @@ module msm_regs
   logic                           aw_fire;
   logic                           w_fire;
   logic                           b_fire;
-  logic        [    OFFSET_W-1:0] awaddr_r;
+  logic        [    OFFSET_W-1:2] awaddr_r;
   addr_class_e                    aw_class_r;
   logic        [      DATA_W-1:0] wdata_r;
   logic        [             3:0] wstrb_r;
@@ -164,7 +164,7 @@ module msm_regs
   logic                           arready_r;
   logic                           ar_fire;
   logic                           r_fire;
-  logic        [    OFFSET_W-1:0] araddr_r;
+  logic        [    OFFSET_W-1:2] araddr_r;
   addr_class_e                    ar_class_r;
   logic                           rvalid_r;
   logic        [             1:0] rresp_r;
@@ -385,7 +385,7 @@ module msm_regs
 
   always_ff @(posedge i_clk) begin
     if (aw_fire) begin
-      awaddr_r   <= s_axil_awaddr[OFFSET_W-1:0];
+      awaddr_r   <= s_axil_awaddr[OFFSET_W-1:2];
       aw_class_r <= decode_class(s_axil_awaddr);
     end
     if (w_fire) begin
@@ -511,7 +511,7 @@ module msm_regs
 
   always_ff @(posedge i_clk) begin
     if (ar_fire) begin
-      araddr_r   <= s_axil_araddr[OFFSET_W-1:0];
+      araddr_r   <= s_axil_araddr[OFFSET_W-1:2];
       ar_class_r <= decode_class(s_axil_araddr);
     end
   end
@@ -521,7 +521,7 @@ module msm_regs
     o_sreg_req       = '0;
     o_sreg_req.valid = sreg_wr || sreg_rd;
     o_sreg_req.write = sreg_wr;
-    o_sreg_req.addr  = sreg_wr ? awaddr_r[9:0] : araddr_r[9:0];
+    o_sreg_req.addr  = sreg_wr ? {awaddr_r[9:2], 2'b00} : {araddr_r[9:2], 2'b00};
     o_sreg_req.wdata = wdata_r;
   end
 

@@ -83,6 +83,7 @@ module msm_status
   logic      [       IRQ_W-1:0] irq_clear;
   logic                         irq_r;
   logic                         reg_write;
+  logic      [             9:0] word_addr;
   logic                         reg_read;
   logic                         counter_hit;
   logic      [             3:0] counter_sel;
@@ -165,7 +166,7 @@ module msm_status
 
   assign accepted = 2'(log_accept[0]) + 2'(log_accept[1]) + 2'(log_accept[2]);
   assign dropped  = offered - accepted;
-  assign log_pop  = reg_write && i_sreg_req.addr == SREG_ERRLOG_POP && log_count_r != '0;
+  assign log_pop  = reg_write && word_addr == SREG_ERRLOG_POP && log_count_r != '0;
   assign log_head = log_mem_r[log_rd_ptr_r];
 
   always_ff @(posedge i_clk) begin
@@ -200,6 +201,7 @@ module msm_status
   end
 
   // interrupts
+  assign word_addr = {i_sreg_req.addr[9:2], 2'b00};
   assign reg_write = i_sreg_req.valid && i_sreg_req.write;
   assign reg_read  = i_sreg_req.valid && !i_sreg_req.write;
 
@@ -208,7 +210,7 @@ module msm_status
     irq_set[IRQ_JOB_DONE] = i_job_irq;
     irq_set[IRQ_ERROR]    = |log_valid_r;
     irq_clear             = '0;
-    if (reg_write && i_sreg_req.addr == SREG_IRQ_STATUS) begin
+    if (reg_write && word_addr == SREG_IRQ_STATUS) begin
       irq_clear = i_sreg_req.wdata[IRQ_W-1:0];
     end
   end
@@ -220,7 +222,7 @@ module msm_status
       irq_r        <= 1'b0;
     end else begin
       irq_status_r <= (irq_status_r & ~irq_clear) | irq_set;
-      if (reg_write && i_sreg_req.addr == SREG_IRQ_ENABLE) begin
+      if (reg_write && word_addr == SREG_IRQ_ENABLE) begin
         irq_enable_r <= i_sreg_req.wdata[IRQ_W-1:0];
       end
       irq_r <= |(irq_status_r & irq_enable_r);
@@ -230,8 +232,8 @@ module msm_status
   assign o_irq = irq_r;
 
   // register read and write response
-  assign counter_hit = i_sreg_req.addr[9:6] == SREG_CYCLES[9:6] && i_sreg_req.addr[1:0] == 2'b00;
-  assign counter_sel = i_sreg_req.addr[5:2];
+  assign counter_hit = word_addr[9:6] == SREG_CYCLES[9:6];
+  assign counter_sel = word_addr[5:2];
 
   always_comb begin
     rdata_nxt = '0;
@@ -240,7 +242,7 @@ module msm_status
       rdata_nxt = counter_r[counter_sel];
       rerr_nxt  = reg_write;
     end else begin
-      unique case (i_sreg_req.addr)
+      unique case (word_addr)
         SREG_IRQ_STATUS: rdata_nxt = 32'(irq_status_r);
         SREG_IRQ_ENABLE: rdata_nxt = 32'(irq_enable_r);
         SREG_ERRLOG_COUNT: begin
