@@ -4,6 +4,7 @@
 draw  picks candidate lines with shuf on a fixed seed and writes the table
 dry   applies every row to its own copy of the tree and checks the old text
 run   applies every row that is in CI and runs its target (--record fills the result column)
+eqy   proves the rows that have dv/mutants/eqy/<id>.eqy equivalent to the design
 """
 
 import argparse
@@ -18,6 +19,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 WAIVERS = ROOT / "dv/mutants/waivers.tsv"
+EQY_DIR = ROOT / "dv/mutants/eqy"
 COPY = ["rtl", "dv", "sw", "scripts", "tools", "syn", "Makefile"]
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "target", "ci", "old", "new", "result"]
 SEED = "msm-mutants"
@@ -352,11 +354,11 @@ def draw(args):
     print(f"mutants: {len(rows) - len(existing)} rows drawn from {len(pool)} candidates {counts}")
 
 
-def make_copy(copy):
+def make_copy(copy, names=COPY):
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
-    for name in COPY:
+    for name in names:
         source = ROOT / name
         if source.is_dir():
             shutil.copytree(source, copy / name, ignore=shutil.ignore_patterns("__pycache__"))
@@ -364,9 +366,9 @@ def make_copy(copy):
             shutil.copy2(source, copy / name)
 
 
-def plant(row, copy):
+def plant(row, copy, names=COPY):
     """Copy the tree to copy and plant the row; returns a note or raises ValueError."""
-    make_copy(copy)
+    make_copy(copy, names)
     path = copy / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"])
@@ -418,6 +420,45 @@ def run_mutant(row, copy, timeout):
     return run_target(copy, row["target"], timeout)
 
 
+def prove_equivalent(row, work, timeout):
+    """Run dv/mutants/eqy/<id>.eqy with gold/rtl the design and gate/rtl the planted copy."""
+    config = EQY_DIR / f"{row['id']}.eqy"
+    if not config.exists():
+        return "no proof", f"{config.relative_to(ROOT)} does not exist"
+    make_copy(work / "gold", ["rtl"])
+    try:
+        plant(row, work / "gate", ["rtl"])
+    except ValueError as error:
+        return "line gone", str(error)
+    log_path = work / "eqy.log"
+    with open(log_path, "w") as log:
+        try:
+            code = subprocess.run(["eqy", "-f", "-d", "proof", str(config)], cwd=work, stdout=log,
+                                  stderr=subprocess.STDOUT, timeout=timeout, env=CLEAN_ENV).returncode
+        except subprocess.TimeoutExpired:
+            return "time-out", f"over {timeout} s"
+    # an undecided partition leaves eqy without its pass line, and counts as not proved
+    passed = code == 0 and "DONE (PASS, rc=0)" in log_path.read_text()
+    return ("equivalent" if passed else "not proved"), str(log_path)
+
+
+def prove(args):
+    _, rows = read_table()
+    chosen = [row for row in rows if (EQY_DIR / f"{row['id']}.eqy").exists()
+              and (not args.only or row["id"] in args.only)]
+    work = ROOT / args.work
+    with ThreadPoolExecutor(args.jobs) as pool:
+        results = list(pool.map(lambda row: prove_equivalent(row, work / row["id"], args.timeout),
+                                chosen))
+    failed = []
+    for row, (result, detail) in zip(chosen, results):
+        if result != "equivalent":
+            failed.append(row["id"])
+        print(f"{row['id']} {row['file']}:{row['line']} {result} {detail}")
+    print(f"mutants-eqy: {len(chosen) - len(failed)} of {len(chosen)} proved equivalent")
+    return 1 if failed or not chosen else 0
+
+
 def run(args):
     _, rows = read_table()
     build = ROOT / "build/mut"
@@ -450,11 +491,15 @@ def run(args):
             sys.exit(f"mutants: unmutated {target} does not pass ({result}, {detail})")
     with ThreadPoolExecutor(args.jobs) as pool:
         results = list(pool.map(lambda row: run_mutant(row, build / row["id"], args.timeout), chosen))
+    # a survivor with an equivalence proof counts once the proof passes
+    for index, (row, (result, detail)) in enumerate(zip(chosen, results)):
+        if result == "survived" and (EQY_DIR / f"{row['id']}.eqy").exists():
+            results[index] = prove_equivalent(row, build / "eqy" / row["id"], args.timeout)
     failed = []
     for row, (result, detail) in zip(chosen, results):
-        row["result"] = result
         waived = result == "survived" and row["id"] in waivers
-        if result != "killed" and not waived:
+        row["result"] = "waived" if waived else result
+        if result not in ("killed", "equivalent") and not waived:
             failed.append(row["id"])
         print(f"{row['id']} {row['target']} {result}{' (waived)' if waived else ''} {detail}")
     if args.record:
@@ -484,10 +529,17 @@ def main():
     running.add_argument("--jobs", type=int, default=1)
     running.add_argument("--only", nargs="*")
     running.add_argument("--record", action="store_true", help="write results into the table")
+    proving = sub.add_parser("eqy")
+    proving.add_argument("--timeout", type=int, default=3600, help="wall-clock seconds per proof")
+    proving.add_argument("--jobs", type=int, default=1)
+    proving.add_argument("--only", nargs="*")
+    proving.add_argument("--work", default="build/mut/eqy", help="work folder under the repository")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "eqy":
+        return prove(args)
     return run(args)
 
 

@@ -3,11 +3,15 @@ MUTANTS       := $(PYTHON) scripts/mutants.py
 MUT_TIMEOUT   ?= 3600
 MUT_JOBS      ?= 1
 
-.PHONY: mutants mutants-dry
+.PHONY: mutants mutants-dry mutants-eqy
 
 # fails on a survivor that is not waived, and on a mutant that did not build or timed out
 mutants:
 	$(MUTANTS) run --timeout $(MUT_TIMEOUT) --jobs $(MUT_JOBS)
+
+# proves each mutant that has dv/mutants/eqy/<id>.eqy equivalent; an undecided proof fails
+mutants-eqy:
+	$(MUTANTS) eqy --timeout $(MUT_TIMEOUT) --jobs $(MUT_JOBS)
 
 # plants every row and checks its old text, without building or running anything
 mutants-dry:

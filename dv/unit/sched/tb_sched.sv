@@ -119,6 +119,7 @@ module tb_sched;
   note_t         note_seen_q      [         $];
   int            note_errors;
   int            notes_checked;
+  int            notes_saturated;
   int            deg_errors;
   int            degs_checked;
   int            walk_expect      [         $];
@@ -229,7 +230,10 @@ module tb_sched;
         n.addr = m_newest[t] % HIST_DEPTH;
         n.tag = (m_newest[t] / HIST_DEPTH) % 256;
         n.interval = m_seq - 1 - m_newest[t];
-        if (n.interval > NEXT_MAX) n.interval = NEXT_MAX;
+        if (n.interval > NEXT_MAX) begin
+          n.interval = NEXT_MAX;
+          notes_saturated++;
+        end
         n.tpos = t;
         note_expect_q.push_back(n);
       end
@@ -611,6 +615,31 @@ module tb_sched;
     check_monitors("job reset");
   endtask
 
+  // a bag start more than NEXT_MAX rows after the table's newest entry saturates NextInterval
+  task automatic test_long_gap();
+    int notes_before;
+    int saturated_before;
+    reset_dut();
+    cfg.full_credit = 1'b1;
+    latency = 10'd200;
+    push_gap = 0;
+    ready_pct = 100;
+    ret_delay = 20;
+    notes_before = notes_checked;
+    saturated_before = notes_saturated;
+    for (int s = 0; s < 3; s++) begin
+      add_bag(0, 1, 1, 1'b1, s == 0, -1);
+      add_bag(1, s == 0 ? NEXT_MAX + 45 : NEXT_MAX, 1, 1'b0, 1'b0, -1);
+      add_bag(2, 2, 1, 1'b0, 1'b0, -1);
+    end
+    while (drive_q.size() != 0 || expect_q.size() != 0) step();
+    run(40);
+    check(notes_saturated - saturated_before == 4, "long gap: saturated NextInterval expected");
+    check(notes_checked - notes_before == 6, "long gap: annotations compared");
+    drain("long gap");
+    check_monitors("long gap");
+  endtask
+
   // hold one credit kind; issue stops exactly when it runs out and resumes on return
   task automatic test_credit(input int res, input string name);
     int   lines;
@@ -762,6 +791,7 @@ module tb_sched;
     credit_errors = 0;
     note_errors = 0;
     notes_checked = 0;
+    notes_saturated = 0;
     deg_errors = 0;
     degs_checked = 0;
     walk_errors = 0;
@@ -783,6 +813,7 @@ module tb_sched;
     test_paper();
     test_dropout();
     test_job_reset();
+    test_long_gap();
     test_credit(RES_LINES, "credit lines");
     test_credit(RES_SLOTS, "credit slots");
     test_credit(RES_READERS, "credit readers");
