@@ -67,3 +67,19 @@ test-sim:
 	  '$(POPPY_DIR)/obj/tb +test={} +seed=$(DV_SEED) +verilator+rand+reset+2 > $(POPPY_DIR)/logs/{}.log 2>&1; \
 	   grep -h -E "^(PASS|FAIL) " $(POPPY_DIR)/logs/{}.log'
 	$(DV_DIR)/tb/summary.sh $(POPPY_DIR)/logs $(DV_DIR)/tests/known_failures.txt
+
+# every top-level test but the performance runs, on seed 1, in poppy: its
+# build takes seconds, so the top-level mutants run against this target
+.PHONY: test-sim-all
+
+test-sim-all:
+	mkdir -p $(POPPY_DIR)
+	$(POPPY) verilate $(DV_VERILATOR_FLAGS) -Mdir $(POPPY_DIR)/obj -o tb $(DV_RTL_FILES) \
+	  $(abspath $(DV_TB_SRC) $(DV_MODEL_SRC)) > $(POPPY_DIR)/build.log 2>&1 || \
+	  { tail -40 $(POPPY_DIR)/build.log; exit 1; }
+	mkdir -p $(POPPY_DIR)/all
+	rm -f $(POPPY_DIR)/all/*.log
+	$(POPPY_DIR)/obj/tb --list | grep -v '^perf_' | xargs -P $(DV_JOBS) -I{} sh -c \
+	  '$(POPPY_DIR)/obj/tb +test={} +seed=1 +verilator+rand+reset+2 > $(POPPY_DIR)/all/{}.log 2>&1; \
+	   grep -h -E "^(PASS|FAIL) " $(POPPY_DIR)/all/{}.log'
+	$(DV_DIR)/tb/summary.sh $(POPPY_DIR)/all $(DV_DIR)/tests/known_failures.txt
