@@ -52,34 +52,31 @@ synth-unit:
 # the top-level testbench in poppy, which runs the assertions in four-state
 # simulation; the same C++ harness and model as the Verilator build
 POPPY_DIR   := $(BUILD)/poppy
+POPPY_TB    := $(POPPY_DIR)/obj/tb
 POPPY_TESTS ?= registers bf16_26_tables random_mix duplicate_rows row_errors reset_mid_traffic memory_mode
 
-.PHONY: test-sim
+.PHONY: test-sim test-sim-all
 
-test-sim:
+$(POPPY_TB): $(DV_MODEL_SRC) $(DV_TB_SRC) $(DV_HEADERS) $(shell cat $(RTL_F) $(MACROS_F) 2>/dev/null)
 	mkdir -p $(POPPY_DIR)
 	$(POPPY) verilate $(DV_VERILATOR_FLAGS) -Mdir $(POPPY_DIR)/obj -o tb $(DV_RTL_FILES) \
 	  $(abspath $(DV_TB_SRC) $(DV_MODEL_SRC)) > $(POPPY_DIR)/build.log 2>&1 || \
 	  { tail -40 $(POPPY_DIR)/build.log; exit 1; }
+
+test-sim: $(POPPY_TB)
 	mkdir -p $(POPPY_DIR)/logs
 	rm -f $(POPPY_DIR)/logs/*.log
 	echo $(POPPY_TESTS) | tr ' ' '\n' | xargs -P $(DV_JOBS) -I{} sh -c \
-	  '$(POPPY_DIR)/obj/tb +test={} +seed=$(DV_SEED) +verilator+rand+reset+2 > $(POPPY_DIR)/logs/{}.log 2>&1; \
+	  '$(POPPY_TB) +test={} +seed=$(DV_SEED) +verilator+rand+reset+2 > $(POPPY_DIR)/logs/{}.log 2>&1; \
 	   grep -h -E "^(PASS|FAIL) " $(POPPY_DIR)/logs/{}.log'
 	$(DV_DIR)/tb/summary.sh $(POPPY_DIR)/logs $(DV_DIR)/tests/known_failures.txt
 
-# every top-level test but the performance runs, on seed 1, in poppy: its
-# build takes seconds, so the top-level mutants run against this target
-.PHONY: test-sim-all
-
-test-sim-all:
-	mkdir -p $(POPPY_DIR)
-	$(POPPY) verilate $(DV_VERILATOR_FLAGS) -Mdir $(POPPY_DIR)/obj -o tb $(DV_RTL_FILES) \
-	  $(abspath $(DV_TB_SRC) $(DV_MODEL_SRC)) > $(POPPY_DIR)/build.log 2>&1 || \
-	  { tail -40 $(POPPY_DIR)/build.log; exit 1; }
+# every top-level test but the performance runs, on seed 1: the build takes
+# seconds, so the top-level mutants run against this target
+test-sim-all: $(POPPY_TB)
 	mkdir -p $(POPPY_DIR)/all
 	rm -f $(POPPY_DIR)/all/*.log
-	$(POPPY_DIR)/obj/tb --list | grep -v '^perf_' | xargs -P $(DV_JOBS) -I{} sh -c \
-	  '$(POPPY_DIR)/obj/tb +test={} +seed=1 +verilator+rand+reset+2 > $(POPPY_DIR)/all/{}.log 2>&1; \
+	$(POPPY_TB) --list | grep -v '^perf_' | xargs -P $(DV_JOBS) -I{} sh -c \
+	  '$(POPPY_TB) +test={} +seed=1 +verilator+rand+reset+2 > $(POPPY_DIR)/all/{}.log 2>&1; \
 	   grep -h -E "^(PASS|FAIL) " $(POPPY_DIR)/all/{}.log'
 	$(DV_DIR)/tb/summary.sh $(POPPY_DIR)/all $(DV_DIR)/tests/known_failures.txt
