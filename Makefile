@@ -22,6 +22,7 @@ all: lint test
 
 # what continuous integration runs
 ci: lint elab test
+	$(MAKE) mutants MUT_JOBS=4
 
 lint:
 	$(VERILATOR_LINT) $(BUILD_FULL)
@@ -46,4 +47,5 @@ include dv/unit/sched/sched.mk
 include dv/tests/fpu/fpu.mk
 include dv/mutants/mutants.mk
 include dv/py/py.mk
+include dv/coverage/coverage.mk
 include tools/tools.mk

@@ -735,6 +735,9 @@ Env::~Env() {
   if (trace_) trace_->close();
 #endif
   if (top_) top_->final();
+#if VM_COVERAGE
+  if (context_) context_->coveragep()->write();
+#endif
 }
 
 void Env::check_reset_outputs() {

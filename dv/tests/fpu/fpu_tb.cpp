@@ -192,6 +192,9 @@ int main(int argc, char** argv) {
     check(mul, vectors, captured, top->o_prod, !enable, options.max_report);
   }
   top->final();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
 
   size_t passed = 0;
   size_t failed = 0;

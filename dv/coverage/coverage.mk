@@ -1,0 +1,105 @@
+# Line and branch coverage of rtl/ over the top-level and unit testbenches.
+# Every testbench is rebuilt instrumented under $(COV_BUILD), every run writes
+# its own counts, and the merged counts are checked against the exclusions.
+
+COV_DIR      := dv/coverage
+COV_BUILD    ?= $(BUILD)/cov
+COV_JOBS     ?= $(JOBS)
+COV_MIN      ?= 90
+COV_VFLAGS   := --coverage-line --coverage-user
+
+# the instrumented top model is large; a light optimization keeps its build short
+COV_OPT      := -CFLAGS -O1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+COV_TB       := $(COV_BUILD)/tb/obj/tb
+COV_LANDING  := $(foreach size,$(LANDING_SIZES),$(COV_BUILD)/landing/$(size)/Vtb_landing)
+COV_ONCHIP   := $(COV_BUILD)/onchip/nb4/Vtb_onchip $(COV_BUILD)/onchip/nb2/Vtb_onchip
+COV_SCHED    := $(COV_BUILD)/sched/16384/Vtb_sched $(COV_BUILD)/sched/65536/Vtb_sched
+COV_FPU      := $(COV_BUILD)/fpu/obj/Vfpu_tb_top
+COV_FPU_VEC  := $(COV_BUILD)/fpu/vectors_s$(FPU_SEED)_r$(FPU_RANDOM).txt
+COV_BINS     := $(COV_TB) $(COV_LANDING) $(COV_ONCHIP) $(COV_SCHED) $(COV_FPU) $(COV_FPU_VEC)
+
+.PHONY: coverage cov-build cov-run cov-report
+
+coverage:
+	@start=$$(date +%s); \
+	 $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j $(COV_JOBS) cov-build && \
+	 $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) cov-run && \
+	 $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) cov-report; \
+	 status=$$?; echo "coverage: $$(( $$(date +%s) - start )) s"; exit $$status
+
+cov-build: $(COV_BINS)
+
+$(COV_TB): $(DV_MODEL_SRC) $(DV_TB_SRC) $(DV_HEADERS) \
+	$(filter %.sv %.v,$(shell cat rtl/msm_top.f rtl/macros/macros.f 2>/dev/null))
+	@mkdir -p $(COV_BUILD)/tb
+	+verilator $(DV_VERILATOR_FLAGS) $(COV_VFLAGS) $(COV_OPT) \
+		-Mdir $(COV_BUILD)/tb/obj -o tb $(DV_RTL_FILES) $(abspath $(DV_TB_SRC) $(DV_MODEL_SRC)) \
+		> $(COV_BUILD)/tb/verilate.log 2>&1 || { tail -40 $(COV_BUILD)/tb/verilate.log; exit 1; }
+
+$(COV_BUILD)/landing/%/Vtb_landing: $(LANDING_RTL) $(LANDING_DIR)/tb_landing.sv
+	@mkdir -p $(COV_BUILD)/landing
+	verilator $(LANDING_VFLAGS) $(COV_VFLAGS) -GLANDING_BYTES=$* --Mdir $(COV_BUILD)/landing/$* \
+		--top-module tb_landing $(LANDING_RTL) $(LANDING_DIR)/tb_landing.sv \
+		> $(COV_BUILD)/landing/$*.log 2>&1 || { tail -20 $(COV_BUILD)/landing/$*.log; exit 1; }
+
+$(COV_BUILD)/onchip/nb%/Vtb_onchip: $(ONCHIP_RTL) $(ONCHIP_TB)
+	@mkdir -p $(COV_BUILD)/onchip
+	verilator $(ONCHIP_VFLAGS) $(COV_VFLAGS) -GNB=$* -Mdir $(COV_BUILD)/onchip/nb$* -o Vtb_onchip \
+		$(ONCHIP_RTL) $(ONCHIP_TB) > $(COV_BUILD)/onchip/nb$*.log 2>&1 || { tail -20 $(COV_BUILD)/onchip/nb$*.log; exit 1; }
+
+$(COV_BUILD)/sched/%/Vtb_sched: $(SCHED_RTL) $(SCHED_DIR)/tb_sched.sv
+	@mkdir -p $(COV_BUILD)/sched
+	verilator $(SCHED_VFLAGS) $(COV_VFLAGS) -GLANDING_BYTES=$* -Mdir $(COV_BUILD)/sched/$* -o Vtb_sched \
+		$(SCHED_RTL) $(SCHED_DIR)/tb_sched.sv > $(COV_BUILD)/sched/$*.log 2>&1 || { tail -20 $(COV_BUILD)/sched/$*.log; exit 1; }
+
+$(COV_FPU): $(FPU_RTL) $(FPU_DIR)/fpu_tb.cpp
+	@mkdir -p $(COV_BUILD)/fpu
+	+verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique $(COV_VFLAGS) \
+		--top-module fpu_tb_top -Mdir $(COV_BUILD)/fpu/obj \
+		$(FPU_RTL) $(abspath $(FPU_DIR)/fpu_tb.cpp) > $(COV_BUILD)/fpu/build.log 2>&1 \
+		|| { tail -40 $(COV_BUILD)/fpu/build.log; exit 1; }
+
+$(COV_FPU_VEC): dv/py/fp_vectors.py
+	@mkdir -p $(COV_BUILD)/fpu
+	$(PYTHON) dv/py/fp_vectors.py --seed $(FPU_SEED) --random $(FPU_RANDOM) -o $@
+
+# one line per run: a name for its log and counts, then the command; the
+# top-level tests and seeds are those of dv-test
+$(COV_BUILD)/runs.txt: $(COV_BINS)
+	@{ for test in $$($(COV_TB) --list | grep -v '^perf_'); do \
+	     echo "tb.$$test.$(DV_SEED) $(COV_TB) +test=$$test +seed=$(DV_SEED) +verilator+rand+reset+2"; done; \
+	   for test in $$($(COV_TB) --list | grep '^random_'); do for seed in $(DV_RANDOM_SEEDS); do \
+	     echo "tb.$$test.$$seed $(COV_TB) +test=$$test +seed=$$seed +verilator+rand+reset+2"; done; done; \
+	   for size in $(LANDING_SIZES); do for seed in $(LANDING_SEEDS); do \
+	     echo "landing.$$size.$$seed $(COV_BUILD)/landing/$$size/Vtb_landing +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2"; \
+	   done; done; \
+	   for nb in 4 2; do \
+	     echo "onchip.nb$$nb.$(ONCHIP_SEED) $(COV_BUILD)/onchip/nb$$nb/Vtb_onchip $(ONCHIP_RUN)"; done; \
+	   for size in 16384 65536; do for seed in $(SCHED_SEEDS); do \
+	     echo "sched.$$size.$$seed $(COV_BUILD)/sched/$$size/Vtb_sched +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2"; \
+	   done; done; \
+	   echo "fpu.plain.$(FPU_SEED) $(COV_FPU) $(COV_FPU_VEC) +verilator+rand+reset+2 +verilator+seed+$(FPU_SEED)"; \
+	   echo "fpu.stall.$(FPU_SEED) $(COV_FPU) $(COV_FPU_VEC) --stall --seed $(FPU_SEED) +verilator+rand+reset+2 +verilator+seed+$(FPU_SEED)"; \
+	 } > $@
+
+# a run that fails its own checks still counts, because dv-test and the unit
+# targets judge the tests; a run that leaves no counts fails here
+cov-run: $(COV_BUILD)/runs.txt
+	@mkdir -p $(COV_BUILD)/dat $(COV_BUILD)/logs
+	@rm -f $(COV_BUILD)/dat/*.dat $(COV_BUILD)/logs/*.log
+	@xargs -P $(COV_JOBS) -L 1 sh -c 'name=$$0; "$$@" +verilator+coverage+file+$(COV_BUILD)/dat/$$name.dat \
+	   > $(COV_BUILD)/logs/$$name.log 2>&1; echo "$$name exit $$?"' < $< > $(COV_BUILD)/runs.log
+	@missing=0; while read -r name rest; do \
+	   [ -s $(COV_BUILD)/dat/$$name.dat ] || { echo "no coverage counts: $$name"; missing=1; }; \
+	 done < $<; \
+	 echo "$$(wc -l < $<) runs, $$(grep -vc ' exit 0$$' $(COV_BUILD)/runs.log) with a nonzero exit"; \
+	 exit $$missing
+
+cov-report:
+	@verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_BUILD)/dat/*.dat
+	@verilator_coverage --write-info $(COV_BUILD)/merged.info $(COV_BUILD)/merged.dat
+	@rm -rf $(COV_BUILD)/annotate
+	@verilator_coverage --annotate $(COV_BUILD)/annotate --annotate-all $(COV_BUILD)/merged.dat > /dev/null
+	$(PYTHON) $(COV_DIR)/cov_report.py --dat $(COV_BUILD)/merged.dat \
+		--exclusions $(COV_DIR)/exclusions.txt --min $(COV_MIN) --uncovered $(COV_BUILD)/uncovered.txt
