@@ -92,7 +92,7 @@ warm-up. Each is run with the scheduler's prediction (default) and with
 | off-chip reducer waiting on an unlanded row, all off-chip | <= 10% | 2.6% | 1.7% | `make perf` |
 | off-chip reducer waiting on an unlanded row, 50/50 mix | <= 10% | 2.6% | 1.2% | `make perf` |
 | pooled outputs bit-exact against the model | all | all vectors of every test | | `make test` |
-| planted test bugs killed, proved equivalent or waived | 30 of 30 | 27 of 30 (24 killed, 1 equivalent, 2 waived) | | `make mutants` |
+| planted test bugs killed, proved equivalent or waived | 30 of 30 | 28 of 30 (24 killed, 2 equivalent, 2 waived) | | `make mutants`, `make mutants-eqy` |
 
 Synthesis at the ASAP7 slow corner, 2,222 ps (450 MHz), full size, with
 the layout estimate of the synthesis tool (`make synth`):
@@ -131,13 +131,16 @@ not run or weaker than it should be.
   the read engine's ID pool and the merger at small sizes are not finished,
   so ordering, ownership and progress rest on simulation and the RTL's
   concurrent assertions.
-- Three of the thirty mutants survive the top-level tests: m04 (a sequence
-  compare in the front end's dispatch), m12 (the reset value of the register
-  port's read data) and m13 (a default assignment in the bag walk). None has
-  a killing test or an equivalence proof yet, so they are kept out of the CI
-  run. Two more (m14, m26) are waived as unable to change behaviour, with
-  the reasons in `dv/mutants/waivers.tsv`; neither could be proved
-  equivalent by the equivalence checker.
+- Three of the thirty mutants survive the top-level tests and are kept out
+  of the CI run, because each of their proofs takes about ten minutes or does
+  not exist. m13 (a default assignment in the bag walk) is proved equivalent
+  by `make mutants-eqy`. m12 (the reset value of the register port's read
+  data) has a proof that compares the read data only while `rvalid` is high;
+  it passed when run by hand but not yet through the runner. m04 (a
+  sequence compare in the front end's dispatch) differs only for a gap of
+  16,384 rows that the front end cannot reach; no test can kill it and no
+  proof is written. Two more (m14, m26) are waived as unable to change
+  behaviour, with the reasons in `dv/mutants/waivers.tsv`.
 - Runs of very short bags (one to four indices) reach about 0.19 bags per
   cycle in the front end when host memory takes 400 cycles; the front end's
   bag and index queues limit it. The target workloads (pooling lengths 1 to
