@@ -790,6 +790,16 @@ Address bits 1:0 are ignored. The port answers OKAY except where stated.
      - RO
      - 0
      - performance and event counters
+   * - 0x0480
+     - ``LAND_OCC``
+     - RO
+     - 0
+     - landing lines in use, summed every cycle
+   * - 0x0484
+     - ``LAND_PEAK``
+     - RW
+     - 0
+     - highest landing lines in use
    * - 0x1000 + 64e + 4w
      - ``RING[e][w]``
      - RW
@@ -1073,6 +1083,15 @@ Every counter is 32 bits, read-only, reset to 0 and wrapping.
 
 Row counts exclude rows with an address error. ``ECC_ADDR`` holds the tier
 line of the most recent read with a corrected word, and 0 until the first.
+
+Two registers follow the occupancy of the landing buffer. A line is in use
+from the cycle a fresh row is issued with it until the cycle its slot is
+freed after the last reader. ``LAND_OCC`` adds the number of lines in use to
+itself every cycle, 32 bits and wrapping, so the mean occupancy over a window
+is the difference of two reads divided by the difference of ``CYCLES``.
+``LAND_PEAK`` (bits 10:0) holds the highest number of lines in use seen since
+reset or since it was last written. A write of any value sets it to the lines
+in use in that cycle.
 
 Errors
 ======

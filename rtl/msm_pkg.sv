@@ -383,6 +383,8 @@ package msm_pkg;
   localparam logic [9:0] SREG_TBL1_BEATS = 10'h074;
   localparam logic [9:0] SREG_OUT_STALL = 10'h078;
   localparam logic [9:0] SREG_ERRORS = 10'h07C;
+  localparam logic [9:0] SREG_LAND_OCC = 10'h080;
+  localparam logic [9:0] SREG_LAND_PEAK = 10'h084;
 
   // IRQ bits
   localparam int IRQ_JOB_DONE = 0;

@@ -302,6 +302,20 @@
 #define MSM_ERRORS_COUNT_WIDTH                   32
 #define MSM_ERRORS_COUNT_MASK                    0xFFFFFFFFu
 
+/* LAND_OCC (RO): landing lines in use, added up every cycle, 32-bit wrapping */
+#define MSM_REG_LAND_OCC                         0x0480u
+#define MSM_LAND_OCC_RESET                       0x00000000u
+#define MSM_LAND_OCC_COUNT_SHIFT                 0
+#define MSM_LAND_OCC_COUNT_WIDTH                 32
+#define MSM_LAND_OCC_COUNT_MASK                  0xFFFFFFFFu
+
+/* LAND_PEAK (RW): highest landing lines in use since reset or the last write */
+#define MSM_REG_LAND_PEAK                        0x0484u
+#define MSM_LAND_PEAK_RESET                      0x00000000u
+#define MSM_LAND_PEAK_LINES_SHIFT                0
+#define MSM_LAND_PEAK_LINES_WIDTH                11
+#define MSM_LAND_PEAK_LINES_MASK                 0x000007FFu
+
 /* RING (RW): job ring, entry e at 0x1000 + 64e, word w at + 4w; writes to entries owned by the engine are refused */
 #define MSM_REG_RING(e, w)                       (0x1000u + 64u * (e) + 4u * (w))
 #define MSM_REG_RING_BASE                        0x1000u
