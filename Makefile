@@ -48,4 +48,5 @@ include dv/tests/fpu/fpu.mk
 include dv/mutants/mutants.mk
 include dv/py/py.mk
 include dv/coverage/coverage.mk
+include dv/formal/formal.mk
 include tools/tools.mk
