@@ -236,8 +236,10 @@ of the parity-check matrix, the ``c``-th eight-bit value of weight three in
 ascending order for ``c`` below 56, and the ``(c - 56)``-th value of weight
 five otherwise. Check bit ``r`` has the unit column. Word ``w`` of a line
 is stored as 72 bits from bit ``72w``, data in the low 64 bits and check
-bits above. A zero syndrome is clean, a syndrome equal
-to a column is corrected, and any other syndrome is uncorrectable.
+bits above. Macro ``m`` of a bank holds bits ``39m`` to ``39m + 38`` of the
+576-bit word, and the top nine bits of the last macro are unused. A zero
+syndrome is clean, a syndrome equal to a column is corrected, and any other
+syndrome is uncorrectable.
 
 A corrected line is written back through a small scrub queue. When the queue
 is full the scrub is dropped and the next read corrects the line again. A

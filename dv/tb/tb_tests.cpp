@@ -7,6 +7,7 @@
 #include <stdexcept>
 
 #include "msm_fp.h"
+#include "tb_scenario.h"
 #include "tb_workload.h"
 
 namespace tb {
@@ -16,109 +17,6 @@ namespace {
 using msm::PoolMode;
 using msm::RowFormat;
 using msm::Tier;
-
-void start(Env& env, uint32_t ctrl = msm::reg::kCtrlEnable) {
-  env.reset_all();
-  env.write_checked(msm::reg::kCtrl, ctrl);
-}
-
-// a table with alternating off-chip and on-chip ranges
-msm::MapEntry mixed_table(Workload& work, uint32_t dim, RowFormat format, uint32_t ranges, uint32_t rows_per_range,
-                          bool onchip_first = false) {
-  std::vector<RangePlan> plan;
-  for (uint32_t r = 0; r < ranges; ++r) {
-    RangePlan range;
-    range.rows = rows_per_range;
-    range.format = format;
-    range.tier = ((r % 2) == 0) != onchip_first ? Tier::kOffChip : Tier::kOnChip;
-    plan.push_back(range);
-  }
-  return work.place(dim, plan);
-}
-
-// rows per range for random tables, smaller at the reduced tier size so that
-// three jobs of on-chip ranges fit in the tier
-uint32_t tier_scaled(uint32_t rows) { return kNumBanks >= 16 ? rows : std::max(2u, rows / 3); }
-
-uint32_t table_rows(const msm::MapEntry& entry) { return entry.count ? entry.ranges[entry.count - 1].last_row + 1 : 0; }
-
-// rows of one tier of a mixed table
-std::vector<uint32_t> rows_on(const msm::MapEntry& entry, Tier tier) {
-  std::vector<uint32_t> rows;
-  uint32_t first = 0;
-  for (uint32_t r = 0; r < entry.count; ++r) {
-    if (entry.ranges[r].tier == tier) {
-      for (uint32_t row = first; row <= entry.ranges[r].last_row; ++row) rows.push_back(row);
-    }
-    first = entry.ranges[r].last_row + 1;
-  }
-  return rows;
-}
-
-void finish(Env& env, bool counters = true) {
-  env.wait_jobs();
-  env.check_error_log();
-  if (counters) env.check_counters();
-  env.check_idle();
-}
-
-// several tables of one format on both tiers, random bags
-struct Scenario {
-  uint32_t tables = 1;
-  uint32_t batch = 8;
-  uint32_t min_length = 0;
-  uint32_t max_length = 40;
-  std::vector<uint32_t> dims{128};
-  RowFormat format = RowFormat::kBf16;
-  std::vector<PoolMode> modes{PoolMode::kSum};
-  bool bf16_out = false;
-  bool memory_mode = false;
-  uint32_t ranges = 4;
-  uint32_t rows_per_range = 24;
-  unsigned copy = 0;
-  uint32_t first_table = 0;
-  uint32_t tag = 1;
-};
-
-msm::JobDesc scenario_job(Env& env, Workload& work, const Scenario& scenario, bool configure = true) {
-  std::vector<TableUse> uses;
-  std::vector<msm::MapEntry> entries;
-  for (uint32_t t = 0; t < scenario.tables; ++t) {
-    const uint32_t number = (scenario.first_table + t * 7) % 256;
-    const uint32_t dim = scenario.dims[t % scenario.dims.size()];
-    msm::MapEntry entry = env.model.map(scenario.copy, number);
-    if (configure) {
-      entry = mixed_table(work, dim, scenario.format, scenario.ranges, scenario.rows_per_range, t % 2);
-      env.commit_map(scenario.copy, number, entry);
-    }
-    entries.push_back(entry);
-    TableUse use;
-    use.number = number;
-    use.mode = scenario.modes[t % scenario.modes.size()];
-    uses.push_back(use);
-  }
-  work.flush_tier();
-  Bags bags(scenario.batch);
-  for (uint32_t s = 0; s < scenario.batch; ++s) {
-    for (uint32_t t = 0; t < scenario.tables; ++t) {
-      const uint32_t length = env.random().range(scenario.min_length, scenario.max_length);
-      bags[s].push_back(work.random_bag(length, table_rows(entries[t])));
-    }
-  }
-  JobOptions options;
-  options.tag = scenario.tag;
-  options.copy = scenario.copy;
-  options.bf16_out = scenario.bf16_out;
-  options.memory_mode = scenario.memory_mode;
-  return work.build_job(options, uses, bags);
-}
-
-void run_scenario(Env& env, const Scenario& scenario) {
-  start(env);
-  Workload work(env);
-  env.submit(scenario_job(env, work, scenario));
-  finish(env);
-}
 
 // registers
 
@@ -322,8 +220,7 @@ void test_bf16_26_tables(Env& env) {
 }
 
 void test_many_ranges(Env& env) {
-  start(env);
-  Workload work(env);
+  Bench bench(env);
   std::vector<RangePlan> plan;
   for (uint32_t r = 0; r < 16; ++r) {
     RangePlan range;
@@ -331,38 +228,24 @@ void test_many_ranges(Env& env) {
     range.tier = r % 3 == 1 ? Tier::kOnChip : Tier::kOffChip;
     plan.push_back(range);
   }
-  const msm::MapEntry entry = work.place(128, plan);
-  env.commit_map(0, 90, entry);
-  work.flush_tier();
+  const msm::MapEntry entry = bench.place(90, 128, plan);
   Bags bags;
-  for (uint32_t s = 0; s < 24; ++s) bags.push_back({work.random_bag(env.random().range(0, 20), table_rows(entry))});
-  JobOptions options;
-  options.tag = 0x90;
-  env.submit(work.build_job(options, {TableUse{90}}, bags));
-  finish(env);
+  for (uint32_t s = 0; s < 24; ++s) bags.push_back({bench.work.random_bag(env.random().range(0, 20), table_rows(entry))});
+  bench.run(0x90, {TableUse{90}}, bags);
 }
 
 void test_bag_lengths(Env& env) {
-  start(env);
-  Workload work(env);
-  const msm::MapEntry entry = mixed_table(work, 128, RowFormat::kBf16, 8, 40);
-  env.commit_map(0, 9, entry);
-  work.flush_tier();
+  Bench bench(env);
+  const msm::MapEntry entry = bench.place_mixed(9, 128, 8, 40);
   const uint32_t lengths[] = {0, 1, 2, 3, 4, 5, 7, 8, 9, 63, 64, 65, 255, 256, 511, 1023, 1024, 0, 1};
   Bags bags;
-  for (uint32_t length : lengths) bags.push_back({work.random_bag(length, table_rows(entry))});
-  JobOptions options;
-  options.tag = 0xB00;
-  env.submit(work.build_job(options, {TableUse{9}}, bags));
-  finish(env);
+  for (uint32_t length : lengths) bags.push_back({bench.work.random_bag(length, table_rows(entry))});
+  bench.run(0xB00, {TableUse{9}}, bags);
 }
 
 void test_one_tier_bags(Env& env) {
-  start(env);
-  Workload work(env);
-  const msm::MapEntry entry = mixed_table(work, 128, RowFormat::kBf16, 4, 32);
-  env.commit_map(0, 4, entry);
-  work.flush_tier();
+  Bench bench(env);
+  const msm::MapEntry entry = bench.place_mixed(4, 128, 4, 32);
   const auto on = rows_on(entry, Tier::kOnChip);
   const auto off = rows_on(entry, Tier::kOffChip);
   Bags bags;
@@ -375,19 +258,12 @@ void test_one_tier_bags(Env& env) {
     }
     bags.push_back({bag});
   }
-  JobOptions options;
-  options.tag = 0x77;
-  env.submit(work.build_job(options, {TableUse{4}}, bags));
-  finish(env);
+  bench.run(0x77, {TableUse{4}}, bags);
 }
 
 void test_duplicate_rows(Env& env) {
-  start(env);
-  Workload work(env);
-  std::vector<RangePlan> plan{{6, Tier::kOffChip}, {4, Tier::kOnChip}};
-  const msm::MapEntry entry = work.place(128, plan);
-  env.commit_map(0, 12, entry);
-  work.flush_tier();
+  Bench bench(env);
+  bench.place(12, 128, {{6, Tier::kOffChip}, {4, Tier::kOnChip}});
   Bags bags;
   for (uint32_t s = 0; s < 40; ++s) {
     std::vector<uint32_t> bag;
@@ -395,10 +271,7 @@ void test_duplicate_rows(Env& env) {
     for (uint32_t i = 0; i < length; ++i) bag.push_back(env.random().below(3) == 0 ? 2 : env.random().below(10));
     bags.push_back({bag, {1, 1, 1, 7, 7}});
   }
-  JobOptions options;
-  options.tag = 0xD0;
-  env.submit(work.build_job(options, {TableUse{12}, TableUse{12}}, bags));
-  finish(env);
+  bench.run(0xD0, {TableUse{12}, TableUse{12}}, bags);
   std::printf("  merges %u of %llu off-chip rows\n", env.read(msm::reg::kMerges),
               static_cast<unsigned long long>(env.expected_rows_off));
 }
@@ -423,25 +296,19 @@ void test_back_to_back(Env& env) {
 // two queued jobs naming different copies; copy 1 leaves the first job's
 // tables unconfigured, so a lookup in the wrong copy shows up as poison
 void test_copy_per_job(Env& env) {
-  start(env);
-  Workload work(env);
-  const msm::MapEntry first = mixed_table(work, 128, RowFormat::kBf16, 2, 20);
-  const msm::MapEntry second = mixed_table(work, 64, RowFormat::kBf16, 2, 20);
-  env.commit_map(0, 1, first);
-  env.commit_map(1, 2, second);
-  work.flush_tier();
+  Bench bench(env);
+  bench.place_mixed(1, 128, 2, 20);
+  bench.place_mixed(2, 64, 2, 20, RowFormat::kBf16, false, 1);
   Bags first_bags;
   Bags second_bags;
   for (uint32_t s = 0; s < 12; ++s) {
-    first_bags.push_back({work.random_bag(env.random().range(1, 12), 40)});
-    second_bags.push_back({work.random_bag(env.random().range(1, 12), 40)});
+    first_bags.push_back({bench.work.random_bag(env.random().range(1, 12), 40)});
+    second_bags.push_back({bench.work.random_bag(env.random().range(1, 12), 40)});
   }
+  env.submit(bench.job(0xC0, {TableUse{1}}, first_bags), false);
   JobOptions options;
-  options.tag = 0xC0;
-  env.submit(work.build_job(options, {TableUse{1}}, first_bags), false);
-  options.tag = 0xC1;
   options.copy = 1;
-  env.submit(work.build_job(options, {TableUse{2}}, second_bags), false);
+  env.submit(bench.job(0xC1, {TableUse{2}}, second_bags, options), false);
   env.advance_producer();
   finish(env);
 }
@@ -482,12 +349,8 @@ void test_random_latency(Env& env) {
 }
 
 void test_row_errors(Env& env) {
-  start(env);
-  Workload work(env);
-  std::vector<RangePlan> plan{{40, Tier::kOffChip}, {10, Tier::kOnChip}};
-  const msm::MapEntry entry = work.place(128, plan);
-  env.commit_map(0, 20, entry);
-  work.flush_tier();
+  Bench bench(env);
+  const msm::MapEntry entry = bench.place(20, 128, {{40, Tier::kOffChip}, {10, Tier::kOnChip}});
   const uint64_t base = entry.ranges[0].base;
   const uint32_t stride = entry.ranges[0].stride;
   env.offchip_errors.set((base + 5 * stride + 3) * 64, msm::reg::kSlvErr);   // last line of row 5
@@ -500,11 +363,8 @@ void test_row_errors(Env& env) {
   bags.push_back({{9, 9, 13, 42}});
   bags.push_back({{14, 15, 43}});
   bags.push_back({{5, 6, 7, 8, 10, 11, 12, 41}});
-  for (int s = 0; s < 10; ++s) bags.push_back({work.random_bag(12, 50)});
-  JobOptions options;
-  options.tag = 0xE1;
-  env.submit(work.build_job(options, {TableUse{20}}, bags));
-  finish(env);
+  for (int s = 0; s < 10; ++s) bags.push_back({bench.work.random_bag(12, 50)});
+  bench.run(0xE1, {TableUse{20}}, bags);
 }
 
 void test_tlist_error(Env& env) {
@@ -599,17 +459,12 @@ void test_reserved_pool(Env& env) {
 }
 
 void test_csr_errors(Env& env) {
-  start(env);
-  Workload work(env);
-  const msm::MapEntry entry = mixed_table(work, 64, RowFormat::kBf16, 2, 50);
-  env.commit_map(0, 30, entry);
-  work.flush_tier();
+  Bench bench(env);
+  const msm::MapEntry entry = bench.place_mixed(30, 64, 2, 50);
   Bags bags;
-  for (int s = 0; s < 40; ++s) bags.push_back({work.random_bag(env.random().range(0, 30), 100)});
-  bags[33] = {work.random_bag(40, 100)};
-  JobOptions options;
-  options.tag = 0x70;
-  msm::JobDesc job = work.build_job(options, {TableUse{30}}, bags);
+  for (int s = 0; s < 40; ++s) bags.push_back({bench.work.random_bag(env.random().range(0, 30), 100)});
+  bags[33] = {bench.work.random_bag(40, 100)};
+  msm::JobDesc job = bench.job(0x70, {TableUse{30}}, bags);
   uint8_t raw[64];
   env.host.memory.read(job.table_list, raw, 64);
   const msm::TableDesc desc = msm::decode_table(raw);
@@ -633,17 +488,12 @@ void test_csr_errors(Env& env) {
 }
 
 void test_bag_bad(Env& env) {
-  start(env);
-  Workload work(env);
-  const msm::MapEntry entry = mixed_table(work, 64, RowFormat::kBf16, 2, 50);
-  env.commit_map(0, 31, entry);
-  work.flush_tier();
+  Bench bench(env);
+  bench.place_mixed(31, 64, 2, 50);
   Bags bags;
-  for (int s = 0; s < 8; ++s) bags.push_back({work.random_bag(10, 100)});
-  bags.push_back({work.random_bag(1025, 100)});
-  JobOptions options;
-  options.tag = 0x71;
-  msm::JobDesc job = work.build_job(options, {TableUse{31}}, bags);
+  for (int s = 0; s < 8; ++s) bags.push_back({bench.work.random_bag(10, 100)});
+  bags.push_back({bench.work.random_bag(1025, 100)});
+  msm::JobDesc job = bench.job(0x71, {TableUse{31}}, bags);
   uint8_t raw[64];
   env.host.memory.read(job.table_list, raw, 64);
   const msm::TableDesc desc = msm::decode_table(raw);
@@ -897,39 +747,28 @@ void test_output_write_error(Env& env) {
 
 // tables 60 and 61 share row storage with D 64 (2 lines) and D 128 (4 lines)
 void test_shared_storage(Env& env) {
-  start(env);
-  Workload work(env);
-  const msm::MapEntry longer = mixed_table(work, 128, RowFormat::kBf16, 2, 32);
+  Bench bench(env);
+  const msm::MapEntry longer = mixed_table(bench.work, 128, RowFormat::kBf16, 2, 32);
   msm::MapEntry shorter = longer;
   shorter.dim = 64;
-  env.commit_map(0, 60, shorter);
-  env.commit_map(0, 61, longer);
-  work.flush_tier();
+  bench.commit(60, shorter);
+  bench.commit(61, longer);
   Bags bags;
   for (uint32_t s = 0; s < 30; ++s) {
-    const auto bag = work.random_bag(env.random().range(1, 8), 16);
-    bags.push_back({bag, bag, work.random_bag(3, 16), bag});
+    const auto bag = bench.work.random_bag(env.random().range(1, 8), 16);
+    bags.push_back({bag, bag, bench.work.random_bag(3, 16), bag});
   }
-  JobOptions options;
-  options.tag = 0x600;
-  env.submit(work.build_job(options, {TableUse{60}, TableUse{61}, TableUse{60}, TableUse{61}}, bags));
-  finish(env);
+  bench.run(0x600, {TableUse{60}, TableUse{61}, TableUse{60}, TableUse{61}}, bags);
 }
 
 void test_same_row_1024(Env& env) {
-  start(env);
-  Workload work(env);
-  const msm::MapEntry entry = mixed_table(work, 128, RowFormat::kBf16, 2, 4);
-  env.commit_map(0, 70, entry);
-  work.flush_tier();
+  Bench bench(env);
+  bench.place_mixed(70, 128, 2, 4);
   Bags bags;
   bags.push_back({std::vector<uint32_t>(1024, 2)});
   bags.push_back({std::vector<uint32_t>(1024, 5)});
   bags.push_back({std::vector<uint32_t>(1024, 2)});
-  JobOptions options;
-  options.tag = 0x700;
-  env.submit(work.build_job(options, {TableUse{70}}, bags));
-  finish(env);
+  bench.run(0x700, {TableUse{70}}, bags);
 }
 
 void test_load_port(Env& env) {
@@ -1146,19 +985,12 @@ void test_interrupts(Env& env) {
 
 // MERGE_WINDOW 0 turns merging off without changing any result
 void test_merge_disabled(Env& env) {
-  start(env);
+  Bench bench(env);
   env.write_checked(msm::reg::kMergeWindow, 0);
-  Workload work(env);
-  std::vector<RangePlan> plan{{6, Tier::kOffChip}, {4, Tier::kOnChip}};
-  const msm::MapEntry entry = work.place(128, plan);
-  env.commit_map(0, 12, entry);
-  work.flush_tier();
+  bench.place(12, 128, {{6, Tier::kOffChip}, {4, Tier::kOnChip}});
   Bags bags;
-  for (uint32_t s = 0; s < 30; ++s) bags.push_back({work.random_bag(env.random().range(1, 24), 8), {1, 1, 1, 2}});
-  JobOptions options;
-  options.tag = 0xD1;
-  env.submit(work.build_job(options, {TableUse{12}, TableUse{12}}, bags));
-  finish(env);
+  for (uint32_t s = 0; s < 30; ++s) bags.push_back({bench.work.random_bag(env.random().range(1, 24), 8), {1, 1, 1, 2}});
+  bench.run(0xD1, {TableUse{12}, TableUse{12}}, bags);
   if (env.read(msm::reg::kMerges) != 0) env.error("MERGES counted with MERGE_WINDOW 0");
 }
 
@@ -1218,37 +1050,27 @@ void test_ring_wrap(Env& env) {
 
 // T = 256 with the most table descriptors a list can hold
 void test_max_tables(Env& env) {
-  start(env);
-  Workload work(env);
+  Bench bench(env);
   std::vector<TableUse> uses;
-  for (uint32_t t = 0; t < 16; ++t) {
-    env.commit_map(0, t, mixed_table(work, 16 + 16 * (t % 4), RowFormat::kBf16, 2, 4));
-  }
-  work.flush_tier();
+  for (uint32_t t = 0; t < 16; ++t) bench.place_mixed(t, 16 + 16 * (t % 4), 2, 4);
   for (uint32_t t = 0; t < 256; ++t) uses.push_back(TableUse{(t * 5) % 16});
   Bags bags(2);
   for (auto& sample : bags) {
-    for (uint32_t t = 0; t < 256; ++t) sample.push_back(work.random_bag(env.random().range(0, 3), 8));
+    for (uint32_t t = 0; t < 256; ++t) sample.push_back(bench.work.random_bag(env.random().range(0, 3), 8));
   }
-  JobOptions options;
-  options.tag = 0x256;
-  env.submit(work.build_job(options, uses, bags));
-  finish(env);
+  bench.run(0x256, uses, bags);
 }
 
 // CSR arrays and output regions that straddle 4 KB pages
 void test_page_edges(Env& env) {
-  start(env);
-  Workload work(env);
-  const msm::MapEntry entry = mixed_table(work, 128, RowFormat::kBf16, 2, 30);
-  env.commit_map(0, 6, entry);
-  work.flush_tier();
+  Bench bench(env);
+  Workload& work = bench.work;
+  bench.place_mixed(6, 128, 2, 30);
   Bags bags;
   for (uint32_t s = 0; s < 20; ++s) bags.push_back({work.random_bag(env.random().range(0, 70), 60)});
   JobOptions options;
-  options.tag = 0x4E;
   options.memory_mode = true;
-  msm::JobDesc job = work.build_job(options, {TableUse{6}}, bags);
+  msm::JobDesc job = bench.job(0x4E, {TableUse{6}}, bags, options);
   // move the arrays so each starts 8 bytes before a page boundary
   uint8_t raw[64];
   env.host.memory.read(job.table_list, raw, 64);
@@ -1273,18 +1095,13 @@ void test_page_edges(Env& env) {
 
 // weight lines that answer with an error poison only their bags
 void test_weight_errors(Env& env) {
-  start(env);
-  Workload work(env);
-  const msm::MapEntry entry = mixed_table(work, 64, RowFormat::kBf16, 2, 50);
-  env.commit_map(0, 33, entry);
-  work.flush_tier();
+  Bench bench(env);
+  bench.place_mixed(33, 64, 2, 50);
   Bags bags;
-  for (int s = 0; s < 30; ++s) bags.push_back({work.random_bag(env.random().range(0, 30), 100)});
-  JobOptions options;
-  options.tag = 0x73;
+  for (int s = 0; s < 30; ++s) bags.push_back({bench.work.random_bag(env.random().range(0, 30), 100)});
   TableUse use{33};
   use.mode = PoolMode::kWeightedSum;
-  msm::JobDesc job = work.build_job(options, {use}, bags);
+  msm::JobDesc job = bench.job(0x73, {use}, bags);
   uint8_t raw[64];
   env.host.memory.read(job.table_list, raw, 64);
   const msm::TableDesc desc = msm::decode_table(raw);
@@ -1296,16 +1113,11 @@ void test_weight_errors(Env& env) {
 
 // the error log is popped while poisoned bags keep arriving
 void test_error_log_drain(Env& env) {
-  start(env);
-  Workload work(env);
-  const msm::MapEntry entry = mixed_table(work, 32, RowFormat::kBf16, 2, 20);
-  env.commit_map(0, 44, entry);
-  work.flush_tier();
+  Bench bench(env);
+  bench.place_mixed(44, 32, 2, 20);
   Bags bags;
-  for (int s = 0; s < 50; ++s) bags.push_back({work.random_bag(env.random().range(1, 4), 60)});
-  JobOptions options;
-  options.tag = 0x74;
-  env.submit(work.build_job(options, {TableUse{44}}, bags));
+  for (int s = 0; s < 50; ++s) bags.push_back({bench.work.random_bag(env.random().range(1, 4), 60)});
+  env.submit(bench.job(0x74, {TableUse{44}}, bags));
   // indices past row 39 are address errors: about two thirds of the bags
   while (env.jobs_done < env.jobs.size()) {
     env.run(60);
@@ -1637,8 +1449,19 @@ void test_perf_mixed_full_credit(Env& env) { perf_run(env, 0.5, true); }
 
 }  // namespace
 
+static std::vector<TestCase>& registered_cases() {
+  static std::vector<TestCase> cases;
+  return cases;
+}
+
+TestRegistration::TestRegistration(std::vector<TestCase> cases) {
+  auto& all = registered_cases();
+  all.insert(all.end(), cases.begin(), cases.end());
+}
+
 const std::vector<TestCase>& test_cases() {
-  static const std::vector<TestCase> cases{
+  static const std::vector<TestCase> cases = [] {
+    std::vector<TestCase> list{
       {"registers", test_registers, 400000},
       {"status_after_reset", test_status_after_reset, 100000},
       {"ring_ownership", test_ring_ownership, 400000},
@@ -1694,7 +1517,11 @@ const std::vector<TestCase>& test_cases() {
       {"perf_offchip_full_credit", test_perf_offchip_full_credit, 300000},
       {"perf_mixed", test_perf_mixed, 300000},
       {"perf_mixed_full_credit", test_perf_mixed_full_credit, 300000},
-  };
+    };
+    const auto& more = registered_cases();
+    list.insert(list.end(), more.begin(), more.end());
+    return list;
+  }();
   return cases;
 }
 
