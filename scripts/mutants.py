@@ -34,15 +34,15 @@ UNITS = [
     ("onchip", r"msm_(onchip|secded)\w*", "onchip-test", True),
     ("sched", r"msm_sched\w*", "sched-test", True),
     ("fpu", r"msm_fp32_(add|mul)", "fpu-test", True),
-    ("frontend", r"msm_(frontend|fe_\w+|row_locate)", "dv-test", False),
-    ("regs", r"msm_regs", "dv-test", False),
-    ("placement", r"msm_placement", "dv-test", False),
-    ("status", r"msm_status", "dv-test", False),
-    ("output", r"msm_output", "dv-test", False),
-    ("reducer", r"msm_(reducer\w*|fp_unpack)", "dv-test", False),
-    ("merger", r"msm_merger\w*", "dv-test", False),
-    ("rde", r"msm_rde\w*", "dv-test", False),
-    ("top", r"msm_top", "dv-test", False),
+    ("frontend", r"msm_(frontend|fe_\w+|row_locate)", "test-sim-all", True),
+    ("regs", r"msm_regs", "test-sim-all", True),
+    ("placement", r"msm_placement", "test-sim-all", True),
+    ("status", r"msm_status", "test-sim-all", True),
+    ("output", r"msm_output", "test-sim-all", True),
+    ("reducer", r"msm_(reducer\w*|fp_unpack)", "test-sim-all", True),
+    ("merger", r"msm_merger\w*", "test-sim-all", True),
+    ("rde", r"msm_rde\w*", "test-sim-all", True),
+    ("top", r"msm_top", "test-sim-all", True),
 ]
 # the package holds no unit logic and the reciprocal table is generated
 SKIP_FILES = {"msm_pkg.sv", "msm_recip_rom.sv"}
@@ -280,13 +280,16 @@ def write_table(header, rows):
     TABLE.write_text("\n".join(lines) + "\n")
 
 
-def quotas(counts, total):
-    """Largest-remainder share of total by line count, then each share split in half."""
-    grand = sum(counts.values())
-    share = {unit: total * count // grand for unit, count in counts.items()}
-    rest = sorted(counts, key=lambda unit: (-(total * counts[unit] % grand), unit))
-    for unit in rest[:total - sum(share.values())]:
-        share[unit] += 1
+def quotas(counts, total, fixed=None):
+    """Largest-remainder share of total by line count, or the fixed shares, then each split in half."""
+    if fixed:
+        share = {unit: fixed.get(unit, 0) for unit in counts}
+    else:
+        grand = sum(counts.values())
+        share = {unit: total * count // grand for unit, count in counts.items()}
+        rest = sorted(counts, key=lambda unit: (-(total * counts[unit] % grand), unit))
+        for unit in rest[:total - sum(share.values())]:
+            share[unit] += 1
     odd = [unit for unit, _, _, _ in UNITS if share.get(unit, 0) % 2]
     control = {unit: share[unit] // 2 + (unit in odd[:len(odd) // 2]) for unit in share}
     return {(unit, "control"): control[unit] for unit in share} | {
@@ -321,7 +324,13 @@ def draw(args):
     command = f"shuf --random-source=<(yes {args.seed}) build/mut/candidates.txt"
     order = subprocess.run(["bash", "-c", command], cwd=ROOT, check=True, capture_output=True,
                            text=True).stdout.split()
-    left = quotas(counts, args.count)
+    fixed = {}
+    for item in filter(None, args.quota.split(",")):
+        unit, _, count = item.partition("=")
+        if unit not in counts or not count.isdigit():
+            sys.exit(f"mutants: bad quota {item}")
+        fixed[unit] = int(count)
+    left = quotas(counts, args.count, fixed)
     rows = list(existing)
     for key in order:
         unit, target, in_ci, code, found, kind = pool[key]
@@ -334,7 +343,8 @@ def draw(args):
                      "ci": "yes" if in_ci else "no", "old": code, "new": found[1], "result": ""})
     if any(left.values()):
         sys.exit(f"mutants: quotas not filled: {[key for key, value in left.items() if value]}")
-    how = f"scripts/mutants.py draw --rev {rev} --seed {args.seed}, which runs: {command}"
+    quota = f" --quota {args.quota}" if args.quota else ""
+    how = f"scripts/mutants.py draw --rev {rev} --seed {args.seed}{quota}, which runs: {command}"
     header = read_table()[0] if existing else [
         "# Deliberate test bugs, each planted in a copy of the design and never in the product.",
         f"# Drawn with {how}",
@@ -521,6 +531,7 @@ def main():
     drawing.add_argument("--seed", default=SEED)
     drawing.add_argument("--count", type=int, default=30)
     drawing.add_argument("--append", action="store_true")
+    drawing.add_argument("--quota", default="", help="rows per unit, as unit=N,unit=N, instead of shares")
     dry = sub.add_parser("dry")
     dry.set_defaults(dry=True)
     running = sub.add_parser("run")
