@@ -17,20 +17,6 @@ module msm_fp32_add
   localparam int WIDE_W = SIG_W + ALIGN_W - 1;
   localparam logic [EXP_W-1:0] EXP_MAX = '1;
 
-  function automatic logic [LZC_W-1:0] lead_zeros(input logic [SUM_W-1:0] value);
-    logic [LZC_W-1:0] count;
-    logic             found;
-    count = LZC_W'(SUM_W);
-    found = 1'b0;
-    for (int bit_index = SUM_W - 1; bit_index >= 0; bit_index--) begin
-      if (!found && value[bit_index]) begin
-        count = LZC_W'(SUM_W - 1 - bit_index);
-        found = 1'b1;
-      end
-    end
-    return count;
-  endfunction
-
   // stage 1: classify, order by magnitude, align
   logic [EXP_W-1:0] a_exp;
   logic [EXP_W-1:0] b_exp;
@@ -124,6 +110,7 @@ module msm_fp32_add
   logic [SUM_W-1:0] small_ext;
   logic [SUM_W-1:0] sum;
   logic [SUM_W-1:0] limit_mask;
+  logic [LZC_W-1:0] sum_zeros;
 
   assign big_ext = {1'b0, s1_big_sig, 3'b000};
   assign small_ext = {1'b0, s1_small};
@@ -131,6 +118,13 @@ module msm_fp32_add
 
   // the mask caps the shift so the exponent never drops below 1
   assign limit_mask = s1_exp < EXP_W'(SUM_W) ? SUM_W'(1) << (EXP_W'(SUM_W - 1) - s1_exp) : '0;
+
+  msm_lead_zeros #(
+      .WIDTH(SUM_W)
+  ) u_sum_zeros (
+      .i_value(sum | limit_mask),
+      .o_count(sum_zeros)
+  );
 
   logic s2_special;
   logic [31:0] s2_special_value;
@@ -150,7 +144,7 @@ module msm_fp32_add
       s2_zero <= sum == '0;
       s2_exp <= s1_exp;
       s2_sum <= sum;
-      s2_lzc <= lead_zeros(sum | limit_mask);
+      s2_lzc <= sum_zeros;
     end
   end
 

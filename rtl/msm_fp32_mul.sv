@@ -20,20 +20,6 @@ module msm_fp32_mul
   localparam int BIAS = 127;
   localparam logic [EXP_W-1:0] EXP_MAX = '1;
 
-  function automatic logic [LZC_W-1:0] lead_zeros(input logic [SIG_W-1:0] value);
-    logic [LZC_W-1:0] count;
-    logic             found;
-    count = LZC_W'(SIG_W);
-    found = 1'b0;
-    for (int bit_index = SIG_W - 1; bit_index >= 0; bit_index--) begin
-      if (!found && value[bit_index]) begin
-        count = LZC_W'(SIG_W - 1 - bit_index);
-        found = 1'b1;
-      end
-    end
-    return count;
-  endfunction
-
   // stage 1: multiply, plan the normalization from the exponents
   logic [EXP_W-1:0] a_exp;
   logic [EXP_W-1:0] b_exp;
@@ -49,6 +35,8 @@ module msm_fp32_mul
   logic [SIG_W-1:0] a_sig;
   logic [SIG_W-1:0] b_sig;
   logic [PROD_W-1:0] product;
+  logic [LZC_W-1:0] a_zeros;
+  logic [LZC_W-1:0] b_zeros;
   logic signed [SCALE_W-1:0] zeros_sum;
   logic signed [SCALE_W-1:0] scale;
   logic signed [SCALE_W-1:0] partial_shift;
@@ -74,9 +62,23 @@ module msm_fp32_mul
 
   assign product = a_sig * b_sig;
 
+  msm_lead_zeros #(
+      .WIDTH(SIG_W)
+  ) u_a_zeros (
+      .i_value(a_sig),
+      .o_count(a_zeros)
+  );
+
+  msm_lead_zeros #(
+      .WIDTH(SIG_W)
+  ) u_b_zeros (
+      .i_value(b_sig),
+      .o_count(b_zeros)
+  );
+
   // The product's leading one sits at bit PROD_W-1-zeros_sum or one below it.
   // scale is the biased exponent when it sits at the top after the shift.
-  assign zeros_sum = SCALE_W'(lead_zeros(a_sig)) + SCALE_W'(lead_zeros(b_sig));
+  assign zeros_sum = SCALE_W'(a_zeros) + SCALE_W'(b_zeros);
   assign scale = SCALE_W'(a_exp == '0 ? 1 : a_exp) + SCALE_W'(b_exp == '0 ? 1 : b_exp)
       - SCALE_W'(BIAS - 1) - zeros_sum;
   assign partial_shift = zeros_sum + scale - SCALE_W'(1);

@@ -15,34 +15,6 @@ module msm_fp_unpack
   localparam int SCALED_LZC_W = $clog2(SCALED_W + 1);
   localparam int SCALED_TO_SINGLE_BIAS = 120;
 
-  function automatic logic [HALF_LZC_W-1:0] half_lead_zeros(input logic [HALF_FRAC_W-1:0] value);
-    logic [HALF_LZC_W-1:0] count;
-    logic                  found;
-    count = HALF_LZC_W'(HALF_FRAC_W);
-    found = 1'b0;
-    for (int bit_index = HALF_FRAC_W - 1; bit_index >= 0; bit_index--) begin
-      if (!found && value[bit_index]) begin
-        count = HALF_LZC_W'(HALF_FRAC_W - 1 - bit_index);
-        found = 1'b1;
-      end
-    end
-    return count;
-  endfunction
-
-  function automatic logic [SCALED_LZC_W-1:0] scaled_lead_zeros(input logic [SCALED_W-1:0] value);
-    logic [SCALED_LZC_W-1:0] count;
-    logic                    found;
-    count = SCALED_LZC_W'(SCALED_W);
-    found = 1'b0;
-    for (int bit_index = SCALED_W - 1; bit_index >= 0; bit_index--) begin
-      if (!found && value[bit_index]) begin
-        count = SCALED_LZC_W'(SCALED_W - 1 - bit_index);
-        found = 1'b1;
-      end
-    end
-    return count;
-  endfunction
-
   // half precision
   logic                   half_sign;
   logic [            4:0] half_exp;
@@ -54,7 +26,14 @@ module msm_fp_unpack
   assign half_sign = i_bits[15];
   assign half_exp  = i_bits[14:10];
   assign half_frac = i_bits[9:0];
-  assign half_lzc  = half_lead_zeros(half_frac);
+
+  msm_lead_zeros #(
+      .WIDTH(HALF_FRAC_W)
+  ) u_half_zeros (
+      .i_value(half_frac),
+      .o_count(half_lzc)
+  );
+
   assign half_norm = half_frac << (half_lzc + 1'b1);
 
   // subnormal halves are normal singles, so they are normalized here
@@ -91,7 +70,14 @@ module msm_fp_unpack
   assign scale_frac = i_scale[9:0];
   assign scale_sig = {scale_exp != '0, scale_frac};
   assign scaled = SCALED_W'(quant_mag) * SCALED_W'(scale_sig);
-  assign scaled_lzc = scaled_lead_zeros(scaled);
+
+  msm_lead_zeros #(
+      .WIDTH(SCALED_W)
+  ) u_scaled_zeros (
+      .i_value(scaled),
+      .o_count(scaled_lzc)
+  );
+
   assign scaled_norm = scaled << (scaled_lzc + 1'b1);
   assign scaled_exp   = 8'(scale_exp == '0 ? 5'd1 : scale_exp) + 8'(SCALED_TO_SINGLE_BIAS)
       - 8'(scaled_lzc);

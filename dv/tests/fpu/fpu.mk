@@ -9,7 +9,7 @@ FPU_SEED    ?= 1
 FPU_RANDOM  ?= 100000
 FPU_VECTORS := $(FPU_BUILD)/fp32_vectors_s$(FPU_SEED)_r$(FPU_RANDOM).txt
 FPU_BIN     := $(FPU_BUILD)/obj/Vfpu_tb_top
-FPU_RTL     := rtl/msm_pkg.sv rtl/msm_fp32_add.sv rtl/msm_fp32_mul.sv $(FPU_DIR)/fpu_tb_top.sv
+FPU_RTL     := rtl/msm_pkg.sv rtl/common/msm_lead_zeros.sv rtl/msm_fp32_add.sv rtl/msm_fp32_mul.sv $(FPU_DIR)/fpu_tb_top.sv
 
 .PHONY: fpu-test fpu-vectors
 
