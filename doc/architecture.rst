@@ -251,7 +251,10 @@ Reducer (``msm_reducer``, one per path)
 
 The reducer has 64 FP32 lanes. Its pipeline is format unpack, INT8 dequantize
 (exact multiply, rounded add), weight multiply (two stages), and the
-accumulate add (three stages) into partial ``ord mod 4`` of the bag. Each
+accumulate add (three stages) into partial ``ord mod 4`` of the bag. The
+first stage of the multiply reduces the 24 partial products to carry-save
+form, and the second does the carry-propagate add, normalization and
+rounding, so the two stages have similar depth. Each
 input beat carries two lines, so BF16 and FP16 rows fill 64 lanes a cycle and
 FP32 rows 32. INT8 rows are staged until their last line, which holds the
 scale and bias, has arrived. Because the four partials of a bag are updated

@@ -15,12 +15,24 @@ module msm_fp32_mul
   localparam int SHIFT_W = $clog2(PROD_W + 3);
   localparam int SCALE_W = EXP_W + 3;
   localparam int LZC_W = $clog2(SIG_W + 1);
+  localparam int ROW_SLOTS = 3 * ((SIG_W + 2) / 3);
+  localparam int TREE_LEVELS = tree_levels(SIG_W);
   localparam int RIGHT_MAX = PROD_W + 2;
   localparam int WIDE_W = PROD_W + RIGHT_MAX;
   localparam int BIAS = 127;
   localparam logic [EXP_W-1:0] EXP_MAX = '1;
 
-  // stage 1: multiply, plan the normalization from the exponents
+  function automatic int tree_levels(input int rows);
+    int levels;
+    levels = 0;
+    while (rows > 2) begin
+      rows = 2 * (rows / 3) + rows % 3;
+      levels++;
+    end
+    return levels;
+  endfunction
+
+  // stage 1: partial products to carry-save form, plan the normalization
   logic [EXP_W-1:0] a_exp;
   logic [EXP_W-1:0] b_exp;
   logic [FRAC_W-1:0] a_frac;
@@ -34,10 +46,12 @@ module msm_fp32_mul
   logic sign;
   logic [SIG_W-1:0] a_sig;
   logic [SIG_W-1:0] b_sig;
-  logic [PROD_W-1:0] product;
+  logic [PROD_W-1:0] rows[ROW_SLOTS];
+  logic [PROD_W-1:0] next_rows[ROW_SLOTS];
   logic [LZC_W-1:0] a_zeros;
   logic [LZC_W-1:0] b_zeros;
   logic signed [SCALE_W-1:0] zeros_sum;
+  logic signed [SCALE_W-1:0] exp_sum;
   logic signed [SCALE_W-1:0] scale;
   logic signed [SCALE_W-1:0] partial_shift;
   logic [SHIFT_W-1:0] left_shift;
@@ -46,21 +60,43 @@ module msm_fp32_mul
   logic special;
   logic [31:0] special_value;
 
-  assign a_exp = i_a[30:23];
-  assign b_exp = i_b[30:23];
+  assign a_exp  = i_a[30:23];
+  assign b_exp  = i_b[30:23];
   assign a_frac = i_a[22:0];
   assign b_frac = i_b[22:0];
-  assign a_nan = a_exp == EXP_MAX && a_frac != '0;
-  assign b_nan = b_exp == EXP_MAX && b_frac != '0;
-  assign a_inf = a_exp == EXP_MAX && a_frac == '0;
-  assign b_inf = b_exp == EXP_MAX && b_frac == '0;
+  assign a_nan  = a_exp == EXP_MAX && a_frac != '0;
+  assign b_nan  = b_exp == EXP_MAX && b_frac != '0;
+  assign a_inf  = a_exp == EXP_MAX && a_frac == '0;
+  assign b_inf  = b_exp == EXP_MAX && b_frac == '0;
   assign a_zero = i_a[30:0] == '0;
   assign b_zero = i_b[30:0] == '0;
-  assign sign = i_a[31] ^ i_b[31];
-  assign a_sig = {a_exp != '0, a_frac};
-  assign b_sig = {b_exp != '0, b_frac};
+  assign sign   = i_a[31] ^ i_b[31];
+  assign a_sig  = {a_exp != '0, a_frac};
+  assign b_sig  = {b_exp != '0, b_frac};
 
-  assign product = a_sig * b_sig;
+  // Slots past the live rows of a level hold zero, so each level compresses
+  // every group of three and the live rows stay packed at the bottom.
+  always_comb begin
+    for (int slot = 0; slot < ROW_SLOTS; slot++) begin
+      rows[slot] = slot < SIG_W && b_sig[slot] ? PROD_W'(a_sig) << slot : '0;
+    end
+    for (int level = 0; level < TREE_LEVELS; level++) begin
+      for (int group = 0; group < ROW_SLOTS / 3; group++) begin
+        logic [PROD_W-1:0] x;
+        logic [PROD_W-1:0] y;
+        logic [PROD_W-1:0] z;
+        x = rows[3*group];
+        y = rows[3*group+1];
+        z = rows[3*group+2];
+        next_rows[2*group] = x ^ y ^ z;
+        next_rows[2*group+1] = ((x & y) | (x & z) | (y & z)) << 1;
+      end
+      for (int slot = 2 * (ROW_SLOTS / 3); slot < ROW_SLOTS; slot++) begin
+        next_rows[slot] = '0;
+      end
+      rows = next_rows;
+    end
+  end
 
   msm_lead_zeros #(
       .WIDTH(SIG_W)
@@ -78,10 +114,13 @@ module msm_fp32_mul
 
   // The product's leading one sits at bit PROD_W-1-zeros_sum or one below it.
   // scale is the biased exponent when it sits at the top after the shift.
+  // partial_shift takes a tiny result down to exponent 1 and needs no zero
+  // count, so it is kept off the count's path.
   assign zeros_sum = SCALE_W'(a_zeros) + SCALE_W'(b_zeros);
-  assign scale = SCALE_W'(a_exp == '0 ? 1 : a_exp) + SCALE_W'(b_exp == '0 ? 1 : b_exp)
-      - SCALE_W'(BIAS - 1) - zeros_sum;
-  assign partial_shift = zeros_sum + scale - SCALE_W'(1);
+  assign exp_sum = SCALE_W'(a_exp == '0 ? 1 : a_exp) + SCALE_W'(b_exp == '0 ? 1 : b_exp)
+      - SCALE_W'(BIAS - 1);
+  assign scale = exp_sum - zeros_sum;
+  assign partial_shift = exp_sum - SCALE_W'(1);
 
   always_comb begin
     left_shift = '0;
@@ -116,7 +155,8 @@ module msm_fp32_mul
   logic s1_special;
   logic [31:0] s1_special_value;
   logic s1_sign;
-  logic [PROD_W-1:0] s1_product;
+  logic [PROD_W-1:0] s1_sum;
+  logic [PROD_W-1:0] s1_carry;
   logic [SHIFT_W-1:0] s1_left_shift;
   logic [SHIFT_W-1:0] s1_right_shift;
   logic s1_extra_ok;
@@ -127,7 +167,8 @@ module msm_fp32_mul
       s1_special <= special;
       s1_special_value <= special_value;
       s1_sign <= sign;
-      s1_product <= product;
+      s1_sum <= rows[0];
+      s1_carry <= rows[1];
       s1_left_shift <= left_shift;
       s1_right_shift <= right_shift;
       s1_extra_ok <= extra_ok;
@@ -135,7 +176,8 @@ module msm_fp32_mul
     end
   end
 
-  // stage 2: normalize, round to nearest even
+  // stage 2: carry-propagate add, normalize, round to nearest even
+  logic [PROD_W-1:0] product;
   logic [WIDE_W-1:0] right_wide;
   logic [PROD_W-1:0] shifted;
   logic right_sticky;
@@ -151,10 +193,12 @@ module msm_fp32_mul
   logic [30:0] magnitude;
   logic [31:0] result;
 
-  assign right_wide = {s1_product, RIGHT_MAX'(0)} >> s1_right_shift;
+  // the product is below 2**PROD_W, so the add wraps exactly onto it
+  assign product = s1_sum + s1_carry;
+
+  assign right_wide = {product, RIGHT_MAX'(0)} >> s1_right_shift;
   assign right_sticky = right_wide[RIGHT_MAX-1:0] != '0;
-  assign shifted = s1_right_shift != '0 ? right_wide[WIDE_W-1-:PROD_W]
-      : s1_product << s1_left_shift;
+  assign shifted = s1_right_shift != '0 ? right_wide[WIDE_W-1-:PROD_W] : product << s1_left_shift;
   assign extra = s1_extra_ok && !shifted[PROD_W-1];
   assign norm = extra ? shifted << 1 : shifted;
   assign norm_exp = extra ? s1_scale - SCALE_W'(1) : s1_scale;
