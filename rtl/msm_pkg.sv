@@ -442,4 +442,27 @@ package msm_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // secded (72,64) hsiao code: the 56 weight-three columns in ascending
+  // order, then the first eight weight-five columns
+  localparam int SECDED_DATA_W = 64;
+  localparam int SECDED_CHECK_W = 8;
+
+  function automatic logic [SECDED_DATA_W-1:0][SECDED_CHECK_W-1:0] hsiao_columns();
+    logic [SECDED_DATA_W-1:0][SECDED_CHECK_W-1:0] columns;
+    int column;
+    columns = '0;
+    column  = 0;
+    for (int weight = 3; weight <= 5; weight += 2) begin
+      for (int value = 0; value < 2 ** SECDED_CHECK_W; value++) begin
+        if ($countones(value) == weight && column < SECDED_DATA_W) begin
+          columns[column] = SECDED_CHECK_W'(value);
+          column++;
+        end
+      end
+    end
+    return columns;
+  endfunction
+
+  localparam logic [SECDED_DATA_W-1:0][SECDED_CHECK_W-1:0] SECDED_COLUMNS = hsiao_columns();
+
 endpackage

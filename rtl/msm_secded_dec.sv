@@ -1,6 +1,8 @@
-module msm_secded_dec #(
-    localparam int DATA_W  = 64,
-    localparam int CHECK_W = 8,
+module msm_secded_dec
+  import msm_pkg::*;
+#(
+    localparam int DATA_W  = SECDED_DATA_W,
+    localparam int CHECK_W = SECDED_CHECK_W,
     localparam int CODE_W  = DATA_W + CHECK_W
 ) (
     input  logic              i_clk,
@@ -9,25 +11,6 @@ module msm_secded_dec #(
     output logic              o_corr,
     output logic              o_uncorr
 );
-
-  // column c of the check matrix, the same order as msm_secded_enc
-  function automatic logic [DATA_W-1:0][CHECK_W-1:0] h_cols();
-    logic [DATA_W-1:0][CHECK_W-1:0] cols;
-    int col;
-    cols = '0;
-    col  = 0;
-    for (int weight = 3; weight <= 5; weight += 2) begin
-      for (int value = 0; value < 2 ** CHECK_W; value++) begin
-        if ($countones(value) == weight && col < DATA_W) begin
-          cols[col] = CHECK_W'(value);
-          col++;
-        end
-      end
-    end
-    return cols;
-  endfunction
-
-  localparam logic [DATA_W-1:0][CHECK_W-1:0] H_COLS = h_cols();
 
   logic [CHECK_W-1:0] recomputed;
   logic [ CODE_W-1:0] code_r;
@@ -49,7 +32,7 @@ module msm_secded_dec #(
   // correct stage
   always_comb begin
     for (int c = 0; c < DATA_W; c++) begin
-      flip[c] = syndrome_r == H_COLS[c];
+      flip[c] = syndrome_r == SECDED_COLUMNS[c];
     end
     for (int r = 0; r < CHECK_W; r++) begin
       flip[DATA_W+r] = syndrome_r == CHECK_W'(1 << r);
