@@ -88,6 +88,71 @@ foreach key [lsort [dict keys $arrays]] {
 }
 close $channel
 
+# Worst setup slack under ideal timing by instance: endpoints are register
+# data pins and macro inputs, grouped by the first instance level (units) and
+# by the instance that holds them with generate indices folded (instances).
+# Where a name has no instance level the endpoint belongs to the top itself.
+set endpoints [all_registers -data_pins]
+foreach cell [get_cells -hierarchical -quiet -filter "is_macro == true" *] {
+  foreach pin [get_pins -quiet -of_objects $cell -filter "direction == input"] {
+    if {![get_property $pin is_register_clock]} {
+      lappend endpoints $pin
+    }
+  }
+}
+set unit_worst [dict create]
+set instance_worst [dict create]
+foreach pin $endpoints {
+  set slack [get_property $pin slack_max]
+  if {$slack >= 1e29} {
+    continue
+  }
+  regsub {/[^/]*$} [get_full_name $pin] {} cell_name
+  set levels [split $cell_name .]
+  set unit "(top)"
+  set holder "(top)"
+  if {[llength $levels] > 1 && [string match u_* [lindex $levels 0]]} {
+    set unit [lindex $levels 0]
+    set last 0
+    for {set index 0} {$index < [llength $levels] - 1} {incr index} {
+      if {[string match u_* [lindex $levels $index]]} {
+        set last $index
+      }
+    }
+    regsub -all {\[[0-9]+\]} [join [lrange $levels 0 $last] .] {[*]} holder
+  }
+  foreach {table key} [list unit_worst $unit instance_worst $holder] {
+    if {![dict exists [set $table] $key] || $slack < [lindex [dict get [set $table] $key] 0]} {
+      dict set $table $key [list $slack $pin]
+    }
+  }
+}
+
+proc write_worst {channel title worst} {
+  puts $channel [format "%-64s %10s  %s" $title slack "worst endpoint"]
+  set rows {}
+  dict for {key value} $worst {
+    lassign $value slack pin
+    lappend rows [list $key $slack [get_full_name $pin]]
+  }
+  foreach row [lsort -real -index 1 $rows] {
+    puts $channel [format "%-64s %10.1f  %s" {*}$row]
+  }
+}
+
+set channel [open [file join $out_dir units.rpt] w]
+write_worst $channel unit $unit_worst
+puts $channel ""
+write_worst $channel instance $instance_worst
+close $channel
+
+# the worst path into each unit, for its depth and fan-out
+set channel [open [file join $out_dir unit_paths.rpt] w]
+close $channel
+dict for {unit value} $unit_worst {
+  report_checks -to [lindex $value 1] -as_given >> [file join $out_dir unit_paths.rpt]
+}
+
 # summary: size, slack by the layout estimate and by ideal timing, latest paths
 proc read_lines {file_name} {
   set channel [open $file_name r]
