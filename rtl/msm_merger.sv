@@ -1,6 +1,8 @@
 module msm_merger
   import msm_pkg::*;
-(
+#(
+    parameter int SLOTS = BAG_SLOTS
+) (
     input  logic    i_clk,
     input  logic    i_rst_n,
     input  logic    i_close_valid,
@@ -24,7 +26,8 @@ module msm_merger
 
   localparam int BANKS = 4;
   localparam int BANK_W = 2;
-  localparam int BANK_DEPTH = BAG_SLOTS * PART_BEATS / BANKS;
+  localparam int SLOT_W = $clog2(SLOTS);
+  localparam int BANK_DEPTH = SLOTS * PART_BEATS / BANKS;
   localparam int WORD_ADDR_W = $clog2(BANK_DEPTH);
   localparam int WORD_W = PART_LANES * 32;
   localparam int PATHS = 2;
@@ -33,13 +36,16 @@ module msm_merger
   localparam int COMMIT_STAGES = FP_ADD_STAGES + 2;
 
   // close records
-  logic                   close_ready_r;
-  close_t                 rec_r         [BAG_SLOTS];
-  logic   [BAG_SLOTS-1:0] close_held_r;
-  logic                   close_accept;
+  logic                close_ready_r;
+  close_t              rec_r         [SLOTS];
+  logic   [ SLOTS-1:0] close_held_r;
+  logic                close_accept;
+  logic   [SLOT_W-1:0] close_slot;
 
+  // slots are the bag number modulo SLOTS
   assign o_close_ready = close_ready_r;
   assign close_accept  = i_close_valid && close_ready_r;
+  assign close_slot    = i_close.bag[SLOT_W-1:0];
 
   // path partial heads
   logic   head_valid[PATHS];
@@ -73,9 +79,9 @@ module msm_merger
   );
 
   // slot state: which beats hold a first partial, which paths are in
-  logic [ PART_BEATS-1:0] written_r    [BAG_SLOTS];
-  logic [  BAG_SLOTS-1:0] path_done_r  [    PATHS];
-  err_t                   path_err_r   [BAG_SLOTS];
+  logic [ PART_BEATS-1:0] written_r    [SLOTS];
+  logic [      SLOTS-1:0] path_done_r  [PATHS];
+  err_t                   path_err_r   [SLOTS];
 
   // partial-sum port use: write back, then release read, then the paths
   logic                   wb_valid;
@@ -93,7 +99,7 @@ module msm_merger
     assign bank_free[bank] = !wb_busy[bank] && !(rel_rd_valid && rel_rd_bank == BANK_W'(bank));
   end
 
-  logic [ BAG_SLOT_W-1:0] head_slot  [PATHS];
+  logic [     SLOT_W-1:0] head_slot  [PATHS];
   logic [     BANK_W-1:0] head_bank  [PATHS];
   logic [WORD_ADDR_W-1:0] head_addr  [PATHS];
   logic                   head_first [PATHS];
@@ -103,10 +109,10 @@ module msm_merger
   logic                   prio_off_r;
 
   for (genvar path = 0; path < PATHS; path++) begin : g_head
-    assign head_slot[path]  = head[path].bag;
+    assign head_slot[path]  = head[path].bag[SLOT_W-1:0];
     assign head_bank[path]  = head[path].beat[BANK_W-1:0];
-    assign head_addr[path]  = {head[path].bag, head[path].beat[PBEAT_IDX_W-1:BANK_W]};
-    assign head_first[path] = !written_r[head[path].bag][head[path].beat];
+    assign head_addr[path]  = {head_slot[path], head[path].beat[PBEAT_IDX_W-1:BANK_W]};
+    assign head_first[path] = !written_r[head_slot[path]][head[path].beat];
     assign head_want[path]  = head_valid[path] && bank_free[head_bank[path]];
     assign head_ready[path] = grant[path];
   end
@@ -129,7 +135,9 @@ module msm_merger
   assign add_valid = add_on || (grant[PATH_OFF] && !head_first[PATH_OFF]);
   assign add_path  = add_on ? 1'(PATH_ON) : 1'(PATH_OFF);
 
-  msm_merger_add u_add (
+  msm_merger_add #(
+      .SLOTS(SLOTS)
+  ) u_add (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_valid   (add_valid),
@@ -195,9 +203,9 @@ module msm_merger
 
   // A path counts as delivered once its last beat could have been written
   // back, so each beat's marker trails it by the add latency.
-  logic                  commit_valid_r[PATHS][COMMIT_STAGES];
-  logic [BAG_SLOT_W-1:0] commit_slot_r [PATHS][COMMIT_STAGES];
-  logic                  commit_idle;
+  logic              commit_valid_r[PATHS][COMMIT_STAGES];
+  logic [SLOT_W-1:0] commit_slot_r [PATHS][COMMIT_STAGES];
+  logic              commit_idle;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -235,16 +243,16 @@ module msm_merger
   end
 
   // completion and release order
-  logic   [ BAG_SLOTS-1:0] complete;
-  logic   [BAG_SLOT_W-1:0] rel_slot_r;
-  logic                    rel_ready_r;
-  close_t                  rel_rec_r;
-  err_t                    rel_err_r;
-  logic   [          31:0] rel_recip;
-  logic                    rel_advance;
-  logic                    release_idle;
+  logic   [ SLOTS-1:0] complete;
+  logic   [SLOT_W-1:0] rel_slot_r;
+  logic                rel_ready_r;
+  close_t              rel_rec_r;
+  err_t                rel_err_r;
+  logic   [      31:0] rel_recip;
+  logic                rel_advance;
+  logic                release_idle;
 
-  for (genvar slot = 0; slot < BAG_SLOTS; slot++) begin : g_complete
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_complete
     assign complete[slot] = close_held_r[slot]
         && (rec_r[slot].rows_on == '0 || path_done_r[PATH_ON][slot])
         && (rec_r[slot].rows_off == '0 || path_done_r[PATH_OFF][slot]);
@@ -274,7 +282,9 @@ module msm_merger
       .o_recip(rel_recip)
   );
 
-  msm_merger_release u_release (
+  msm_merger_release #(
+      .SLOTS(SLOTS)
+  ) u_release (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_ready    (rel_ready_r),
@@ -307,7 +317,7 @@ module msm_merger
       for (int path = 0; path < PATHS; path++) begin
         path_done_r[path] <= '0;
       end
-      for (int slot = 0; slot < BAG_SLOTS; slot++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
         written_r[slot]  <= '0;
         path_err_r[slot] <= '0;
       end
@@ -318,7 +328,7 @@ module msm_merger
       end
 
       if (close_accept) begin
-        close_held_r[i_close.bag] <= 1'b1;
+        close_held_r[close_slot] <= 1'b1;
       end
 
       for (int path = 0; path < PATHS; path++) begin
@@ -347,9 +357,9 @@ module msm_merger
   end
 
   // close records, one register per slot
-  for (genvar slot = 0; slot < BAG_SLOTS; slot++) begin : g_rec
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_rec
     always_ff @(posedge i_clk) begin
-      if (close_accept && i_close.bag == BAG_SLOT_W'(slot)) begin
+      if (close_accept && close_slot == SLOT_W'(slot)) begin
         rec_r[slot] <= i_close;
       end
     end
@@ -359,17 +369,44 @@ module msm_merger
       && add_idle && commit_idle && release_idle;
 
 `ifndef SYNTHESIS
-  logic [PBEAT_IDX_W-1:0] expect_beat_r[PATHS];
+  localparam int ACCEPT_BOUND = 6;
+
+  logic [PBEAT_IDX_W-1:0] expect_beat_r  [PATHS];
+  logic [            2:0] accept_wait_r  [PATHS];
+  logic [      PATHS-1:0] path_in_ready;
+  logic [      PATHS-1:0] path_in_valid;
+  logic                   commit_pending;
+
+  assign path_in_valid = {i_off_valid, i_on_valid};
+  assign path_in_ready = {o_off_ready, o_on_ready};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int path = 0; path < PATHS; path++) begin
         expect_beat_r[path] <= '0;
+        accept_wait_r[path] <= '0;
       end
     end else begin
       for (int path = 0; path < PATHS; path++) begin
         if (grant[path]) begin
           expect_beat_r[path] <= head[path].beat_last ? '0 : expect_beat_r[path] + 1'b1;
+        end
+        if (!path_in_valid[path] || path_in_ready[path]) begin
+          accept_wait_r[path] <= '0;
+        end else if (accept_wait_r[path] != '1) begin
+          accept_wait_r[path] <= accept_wait_r[path] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // a last partial beat of the slot being read out, not yet written back
+  always_comb begin
+    commit_pending = 1'b0;
+    for (int path = 0; path < PATHS; path++) begin
+      for (int stage = 0; stage < COMMIT_STAGES; stage++) begin
+        if (commit_valid_r[path][stage] && commit_slot_r[path][stage] == rel_slot_r) begin
+          commit_pending = 1'b1;
         end
       end
     end
@@ -377,7 +414,7 @@ module msm_merger
 
   a_close_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    close_accept |-> !close_held_r[i_close.bag]);
+    close_accept |-> !close_held_r[close_slot]);
   a_on_beat_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     grant[PATH_ON] |-> head[PATH_ON].beat == expect_beat_r[PATH_ON]
@@ -396,6 +433,17 @@ module msm_merger
   a_one_add :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(grant[PATH_ON] && grant[PATH_OFF] && head_bank[PATH_ON] == head_bank[PATH_OFF]));
+  a_release_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_rd_valid |-> !commit_pending);
+  a_on_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    grant[PATH_ON] && close_held_r[head_slot[PATH_ON]] |-> rec_r[head_slot[PATH_ON]].rows_on != '0);
+  a_off_rows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    grant[PATH_OFF] && close_held_r[head_slot[PATH_OFF]] |-> rec_r[head_slot[PATH_OFF]].rows_off != '0);
+  a_accept_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept_wait_r[PATH_ON] <= 3'(ACCEPT_BOUND) && accept_wait_r[PATH_OFF] <= 3'(ACCEPT_BOUND));
   a_slot_free_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slot_free |-> o_vb_valid && o_vb.last);
   a_vb_stable :

@@ -1,9 +1,10 @@
 module msm_merger_add
   import msm_pkg::*;
 #(
+    parameter int SLOTS = BAG_SLOTS,
     localparam int BANKS = 4,
     localparam int BANK_W = 2,
-    localparam int WORD_ADDR_W = 8,
+    localparam int WORD_ADDR_W = $clog2(SLOTS * PART_BEATS / BANKS),
     localparam int WORD_W = PART_LANES * 32
 ) (
     input logic i_clk,

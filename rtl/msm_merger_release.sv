@@ -1,9 +1,10 @@
 module msm_merger_release
   import msm_pkg::*;
 #(
+    parameter int SLOTS = BAG_SLOTS,
     localparam int BANKS = 4,
     localparam int BANK_W = 2,
-    localparam int WORD_ADDR_W = 8,
+    localparam int WORD_ADDR_W = $clog2(SLOTS * PART_BEATS / BANKS),
     localparam int WORD_W = PART_LANES * 32
 ) (
     input logic i_clk,
@@ -37,6 +38,7 @@ module msm_merger_release
     output logic o_idle
 );
 
+  localparam int SLOT_W = $clog2(SLOTS);
   localparam int MUL_STAGES = FP_MUL_STAGES;
   localparam int PIPE_STAGES = MUL_STAGES + 2;
   localparam int FIFO_DEPTH = 16;
@@ -85,7 +87,7 @@ module msm_merger_release
 
   assign credit_ok  = fifo_count + FIFO_CNT_W'(flight_r) < FIFO_CNT_W'(FIFO_DEPTH);
   assign o_rd_bank  = beat_r[BANK_W-1:0];
-  assign o_rd_addr  = {i_rec.bag, beat_r[PBEAT_IDX_W-1:BANK_W]};
+  assign o_rd_addr  = {i_rec.bag[SLOT_W-1:0], beat_r[PBEAT_IDX_W-1:BANK_W]};
   assign step       = i_ready && credit_ok && !(needs_read && i_wb_busy[o_rd_bank]);
   assign step_last  = step && beat_r == beat_final;
   assign o_rd_valid = step && needs_read;

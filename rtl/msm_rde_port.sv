@@ -1,7 +1,8 @@
 module msm_rde_port
   import msm_pkg::*;
 #(
-    parameter int LANDING_BYTES = LANDING_BYTES_FULL
+    parameter int LANDING_BYTES = LANDING_BYTES_FULL,
+    parameter int IDS = TBL_IDS
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
@@ -35,7 +36,8 @@ module msm_rde_port
   localparam logic [LND_LINE_W-1:0] RING_MASK = LND_LINE_W'(RING_LINES - 1);
   localparam int BEAT_Q_DEPTH = 4;
   localparam int BEAT_Q_CNT_W = $clog2(BEAT_Q_DEPTH + 3) + 1;
-  localparam int FREE_CNT_W = $clog2(TBL_IDS + 3) + 1;
+  localparam int FREE_CNT_W = $clog2(IDS + 3) + 1;
+  localparam int ID_W = $clog2(IDS);
 
   typedef struct packed {
     logic [LND_SLOT_W-1:0]  slot;
@@ -44,7 +46,7 @@ module msm_rde_port
   } id_entry_t;
 
   typedef struct packed {
-    logic [TBL_ID_W-1:0]    id;
+    logic [ID_W-1:0]        id;
     logic                   last;
     logic                   err;
     logic [LINE_W-1:0]      data;
@@ -55,21 +57,21 @@ module msm_rde_port
 
   // id free list, filled by a counter after reset
   logic                  init_done_r;
-  logic [  TBL_ID_W-1:0] init_id_r;
+  logic [      ID_W-1:0] init_id_r;
   logic                  free_push;
-  logic [  TBL_ID_W-1:0] free_push_id;
+  logic [      ID_W-1:0] free_push_id;
   logic                  free_push_ready;
   logic                  free_valid;
   logic                  free_pop;
-  logic [  TBL_ID_W-1:0] free_id;
+  logic [      ID_W-1:0] free_id;
   logic [FREE_CNT_W-1:0] free_count;
   logic                  ids_home;
 
   // address channel
   typedef struct packed {
-    logic [TBL_ID_W-1:0] id;
-    logic [ADDR_W-1:0]   addr;
-    logic [7:0]          len;
+    logic [ID_W-1:0]   id;
+    logic [ADDR_W-1:0] addr;
+    logic [7:0]        len;
   } ar_t;
 
   logic                         ar_load;
@@ -80,8 +82,9 @@ module msm_rde_port
   // read data path
   logic                         rready_r;
   logic                         r_accept;
+  logic      [        ID_W-1:0] r_id;
   logic                         r1_valid_r;
-  logic      [    TBL_ID_W-1:0] r1_id_r;
+  logic      [        ID_W-1:0] r1_id_r;
   logic                         r1_last_r;
   logic                         r1_err_r;
   logic      [      LINE_W-1:0] r1_data_r;
@@ -96,7 +99,7 @@ module msm_rde_port
   logic      [BEAT_Q_CNT_W-1:0] occupancy_nxt;
 
   // beat counters per id
-  logic      [   RBEAT_IDX_W:0] beat_cnt_r    [TBL_IDS];
+  logic      [   RBEAT_IDX_W:0] beat_cnt_r    [IDS];
   logic      [   RBEAT_IDX_W:0] head_cnt;
 
   // beat output
@@ -110,8 +113,8 @@ module msm_rde_port
   assign free_pop     = ar_load;
 
   msm_fifo #(
-      .WIDTH(TBL_ID_W),
-      .DEPTH(TBL_IDS)
+      .WIDTH(ID_W),
+      .DEPTH(IDS)
   ) u_free (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -130,7 +133,7 @@ module msm_rde_port
       init_id_r   <= '0;
     end else if (!init_done_r) begin
       init_id_r <= init_id_r + 1'b1;
-      if (init_id_r == TBL_ID_W'(TBL_IDS - 1)) begin
+      if (init_id_r == ID_W'(IDS - 1)) begin
         init_done_r <= 1'b1;
       end
     end
@@ -156,7 +159,7 @@ module msm_rde_port
       .o_data (ar_out)
   );
 
-  assign m_axi_arid    = ar_out.id;
+  assign m_axi_arid    = TBL_ID_W'(ar_out.id);
   assign m_axi_araddr  = ar_out.addr;
   assign m_axi_arlen   = ar_out.len;
   assign m_axi_arsize  = AXI_SIZE_64B;
@@ -164,12 +167,12 @@ module msm_rde_port
 
   // id table, written at allocation and read as a beat is accepted
   msm_ram_1r1w #(
-      .DEPTH(TBL_IDS),
+      .DEPTH(IDS),
       .WIDTH($bits(id_entry_t))
   ) u_id_table (
       .i_clk  (i_clk),
       .i_re   (r_accept),
-      .i_raddr(m_axi_rid),
+      .i_raddr(r_id),
       .o_rdata(r1_entry),
       .i_we   (ar_load),
       .i_waddr(free_id),
@@ -179,6 +182,7 @@ module msm_rde_port
   // read data capture
   assign m_axi_rready = rready_r;
   assign r_accept     = m_axi_rvalid && rready_r;
+  assign r_id         = ID_W'(m_axi_rid);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -190,7 +194,7 @@ module msm_rde_port
 
   always_ff @(posedge i_clk) begin
     if (r_accept) begin
-      r1_id_r   <= m_axi_rid;
+      r1_id_r   <= r_id;
       r1_last_r <= m_axi_rlast;
       r1_err_r  <= m_axi_rresp != AXI_RESP_OKAY;
       r1_data_r <= m_axi_rdata;
@@ -238,7 +242,7 @@ module msm_rde_port
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int id = 0; id < TBL_IDS; id++) begin
+      for (int id = 0; id < IDS; id++) begin
         beat_cnt_r[id] <= '0;
       end
     end else if (q_pop) begin
@@ -276,22 +280,51 @@ module msm_rde_port
   assign o_id_ret = id_ret_r;
 
   // no request is taken while the free list fills, so no id can be out then
-  assign ids_home = !init_done_r || free_count == FREE_CNT_W'(TBL_IDS);
+  assign ids_home = !init_done_r || free_count == FREE_CNT_W'(IDS);
   assign o_idle = ids_home && !m_axi_arvalid && !r1_valid_r && !q_pop_valid && !out_valid_r;
 
 `ifndef SYNTHESIS
-  logic [TBL_IDS-1:0] outstanding_r;
+  localparam int RETURN_BOUND = 4;
 
+  logic [       IDS-1:0] outstanding_r;
+  logic [       IDS-1:0] rlast_taken_r;
+  logic [           2:0] return_wait_r     [IDS];
+  logic [       IDS-1:0] return_late;
+  logic [FREE_CNT_W-1:0] outstanding_count;
+
+  // ready cycles of the landing buffer between an id's RLAST and its return
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       outstanding_r <= '0;
+      rlast_taken_r <= '0;
+      for (int id = 0; id < IDS; id++) begin
+        return_wait_r[id] <= '0;
+      end
     end else begin
+      for (int id = 0; id < IDS; id++) begin
+        if (rlast_taken_r[id] && i_beat_ready && return_wait_r[id] != '1) begin
+          return_wait_r[id] <= return_wait_r[id] + 1'b1;
+        end
+      end
+      if (r_accept && m_axi_rlast) begin
+        rlast_taken_r[r_id] <= 1'b1;
+      end
       if (ar_load) begin
         outstanding_r[free_id] <= 1'b1;
       end
       if (q_pop && q_head.last) begin
         outstanding_r[q_head.id] <= 1'b0;
+        rlast_taken_r[q_head.id] <= 1'b0;
+        return_wait_r[q_head.id] <= '0;
       end
+    end
+  end
+
+  always_comb begin
+    outstanding_count = '0;
+    for (int id = 0; id < IDS; id++) begin
+      outstanding_count += FREE_CNT_W'(outstanding_r[id]);
+      return_late[id] = return_wait_r[id] > 3'(RETURN_BOUND);
     end
   end
 
@@ -322,6 +355,13 @@ module msm_rde_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r1_valid_r |-> q_push_ready);
   a_free_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_push |-> free_push_ready);
+  a_beat_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_accept |-> outstanding_r[r_id]);
+  a_free_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    init_done_r |-> free_count + outstanding_count == FREE_CNT_W'(IDS));
+  a_return_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) return_late == '0);
 `endif
 
 endmodule
