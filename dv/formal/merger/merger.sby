@@ -13,7 +13,7 @@ order: depth 1
 accept: mode prove
 accept: depth 14
 cover: mode cover
-cover: depth 30
+cover: depth 26
 bmc: mode bmc
 bmc: depth 24
 
