@@ -11,7 +11,6 @@ slots: depth 1
 order: mode prove
 order: depth 1
 accept: mode prove
-accept: depth 14
 cover: mode cover
 cover: depth 26
 bmc: mode bmc
@@ -20,7 +19,7 @@ bmc: depth 24
 [engines]
 slots: smtbmc bitwuzla
 order: smtbmc bitwuzla
-accept: smtbmc bitwuzla
+accept: abc pdr
 cover: smtbmc bitwuzla
 bmc: abc bmc3
 
@@ -34,12 +33,13 @@ cutpoint -blackbox
 cutpoint t:$mem_v2 n:*g_64x256.u_macro.mem %i
 cutpoint t:$mem_v2 n:*g_32x46.u_macro.mem %i n:*g_col[0].g_32x46.u_macro.mem %d
 slots: cutpoint w:u_dut.u_release.fifo_count
-accept: cutpoint w:u_dut.u_release.fifo_count
+accept: cutpoint w:u_dut.u_release.fifo_count w:u_dut.rel_rd_valid w:u_dut.rel_rd_bank w:u_dut.head_first*
 slots: chformal -assert -remove c:f_order c:f_slot_free c:f_accept c:h_out
 order: cutpoint w:u_dut.complete w:u_dut.wb_busy
 order: chformal -assert2assume c:h_complete
 order: chformal -assert -remove c:h_slots c:h_skid c:h_commit c:h_add c:f_release c:f_slot_clean c:f_add_once c:f_no_hazard c:f_accept
-accept: chformal -assert -remove c:f_order c:f_slot_free c:h_out
+accept: chformal -assert2assume c:f_read_spacing
+accept: chformal -assert -remove c:* c:f_accept %d
 hierarchy -top msm_merger_formal
 prep -top msm_merger_formal
 memory_map

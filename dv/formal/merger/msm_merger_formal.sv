@@ -296,6 +296,7 @@ module msm_merger_formal
   logic ok_slot_clean;
   logic ok_add_once;
   logic ok_no_hazard;
+  logic ok_read_spacing;
   logic ok_accept;
 
   // bags leave in admission order, each after its close record
@@ -346,6 +347,22 @@ module msm_merger_formal
 
   assign ok_no_hazard = !read_hazard;
 
+  // the release never reads one bank in two cycles running
+  logic       read_prev_valid_r;
+  logic [1:0] read_prev_bank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_prev_valid_r <= 1'b0;
+    end else begin
+      read_prev_valid_r <= u_dut.rel_rd_valid;
+    end
+    read_prev_bank_r <= u_dut.rel_rd_bank;
+  end
+
+  assign ok_read_spacing = !(u_dut.rel_rd_valid && read_prev_valid_r
+                             && u_dut.rel_rd_bank == read_prev_bank_r);
+
   // either path input is taken within ACCEPT_BOUND cycles
   assign ok_accept = wait_r[0] <= WAIT_W'(ACCEPT_BOUND) && wait_r[1] <= WAIT_W'(ACCEPT_BOUND);
 
@@ -359,6 +376,7 @@ module msm_merger_formal
       f_slot_clean : assert (ok_slot_clean);
       f_add_once : assert (ok_add_once);
       f_no_hazard : assert (ok_no_hazard);
+      f_read_spacing : assert (ok_read_spacing);
       f_accept : assert (ok_accept);
     end
   end
@@ -600,7 +618,9 @@ module msm_merger_formal
                              && u_dut.rel_rec_r.tag == u_dut.rec_r[rel_slot].tag
                              && u_dut.rel_err_r == (u_dut.rec_r[rel_slot].err | u_dut.path_err_r[rel_slot])
                              && COUNT_W'(u_dut.u_release.beat_r) < slot_beats[rel_slot]))
-      && (u_dut.rel_ready_r || u_dut.u_release.beat_r == '0);
+      && (u_dut.rel_ready_r || u_dut.u_release.beat_r == '0)
+      && (!read_prev_valid_r || !u_dut.rel_ready_r
+          || (u_dut.u_release.beat_r != '0 && u_dut.u_release.beat_r[1:0] == read_prev_bank_r + 1'b1));
 
   always_comb begin
     if (i_rst_n) begin
