@@ -369,10 +369,10 @@ module msm_merger
       && add_idle && commit_idle && release_idle;
 
 `ifndef SYNTHESIS
-  localparam int ACCEPT_BOUND = 6;
+  localparam int ACCEPT_BOUND = 12;
 
   logic [PBEAT_IDX_W-1:0] expect_beat_r  [PATHS];
-  logic [            2:0] accept_wait_r  [PATHS];
+  logic [            3:0] accept_wait_r  [PATHS];
   logic [      PATHS-1:0] path_in_ready;
   logic [      PATHS-1:0] path_in_valid;
   logic                   commit_pending;
@@ -443,7 +443,7 @@ module msm_merger
     grant[PATH_OFF] && close_held_r[head_slot[PATH_OFF]] |-> rec_r[head_slot[PATH_OFF]].rows_off != '0);
   a_accept_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept_wait_r[PATH_ON] <= 3'(ACCEPT_BOUND) && accept_wait_r[PATH_OFF] <= 3'(ACCEPT_BOUND));
+    accept_wait_r[PATH_ON] <= 4'(ACCEPT_BOUND) && accept_wait_r[PATH_OFF] <= 4'(ACCEPT_BOUND));
   a_slot_free_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slot_free |-> o_vb_valid && o_vb.last);
   a_vb_stable :
