@@ -12,7 +12,7 @@ order: mode prove
 order: depth 1
 accept: mode prove
 cover: mode cover
-cover: depth 26
+cover: depth 18
 bmc: mode bmc
 bmc: depth 24
 

@@ -802,6 +802,6 @@ module msm_merger_formal
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     rel_advance && has_rows_r[rel_slot] == 2'b11 && u_dut.u_release.needs_read);
   c_slot_reused :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) slot_free && out_seq_r == SEQ_W'(SLOTS));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) close_accept && close_seq_r == SEQ_W'(SLOTS));
 
 endmodule

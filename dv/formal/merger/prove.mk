@@ -1,5 +1,5 @@
 # bag merger at four slots, with the adders, multipliers and RAM contents cut away
-PROVE_TASKS += merger.slots merger.order merger.accept
+PROVE_TASKS += merger.slots merger.order merger.accept merger.cover
 PROVE_MERGER_SOURCES := rtl/msm_merger.sv rtl/msm_merger_add.sv rtl/msm_merger_release.sv \
                         rtl/common/msm_fifo.sv rtl/common/msm_skid.sv rtl/common/msm_ram_sp.sv \
                         rtl/common/msm_ram_1r1w.sv $(wildcard $(PROVE_DIR)/merger/*)
@@ -8,7 +8,7 @@ PROVE_MERGER_SOURCES := rtl/msm_merger.sv rtl/msm_merger_add.sv rtl/msm_merger_r
 
 prove-merger: $(PROVE_MERGER_SOURCES)
 	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) prove \
-	  PROVE_TASKS="merger.slots merger.order merger.accept"
+	  PROVE_TASKS="merger.slots merger.order merger.accept merger.cover"
 
 # planted faults: the release waits on the wrong path, and a slot keeps the first-partial
 # flags of its last bag; the bounded run of the same properties gives the failing traces
