@@ -20,7 +20,7 @@ bmc: depth 24
 slots: smtbmc bitwuzla
 order: smtbmc bitwuzla
 accept: abc pdr
-cover: smtbmc bitwuzla
+cover: smtbmc yices
 bmc: abc bmc3
 
 [script]
