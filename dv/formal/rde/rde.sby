@@ -13,7 +13,7 @@ bmc: depth 24
 
 [engines]
 pool: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+cover: smtbmc yices
 bmc: abc bmc3
 
 [script]
