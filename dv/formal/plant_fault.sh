@@ -1,8 +1,7 @@
 #!/bin/bash
-# Plants a one-line fault in a copy of the RTL and checks that a proof task fails on it.
 # usage: plant_fault.sh WORK UNIT TASK FILE OLD NEW
-# OLD is the whole statement of one line of FILE, NEW replaces it; a task that errors,
-# times out or passes leaves the fault undetected, and the script fails.
+# OLD is one whole line of FILE in the copy under WORK, and NEW replaces it. Only a
+# failed property counts as a catch, so an error, a time-out or a pass fails the script.
 set -u
 work=$1 unit=$2 task=$3 file=$4 old=$5 new=$6
 root=$(cd "$(dirname "$0")/../.." && pwd)
