@@ -24,6 +24,7 @@ module msm_landing
     output cred_t                   o_cred,
     output logic                    o_wait,
     output logic                    o_merge,
+    output logic    [ LND_LINE_W:0] o_lines_used,
     output logic                    o_idle
 );
 
@@ -56,6 +57,7 @@ module msm_landing
   logic                                      free_valid;
   logic      [ROW_LINES_W-1:0]               free_lines;
   logic                                      slots_empty;
+  logic      [       RING_W:0]               lines_used;
   logic                                      issue_idle;
 
   // reader queue
@@ -147,6 +149,7 @@ module msm_landing
       .o_candidate_waiters(candidate_waiters),
       .o_free_valid       (free_valid),
       .o_free_lines       (free_lines),
+      .o_lines_used       (lines_used),
       .o_empty            (slots_empty)
   );
 
@@ -254,10 +257,12 @@ module msm_landing
     end
   end
 
-  assign o_cred  = cred_r;
+  assign o_cred = cred_r;
   assign o_merge = merge_r;
-  assign o_wait  = wait_r;
-  assign o_idle  = idle_r;
+  assign o_wait = wait_r;
+  assign o_idle = idle_r;
+
+  assign o_lines_used = (LND_LINE_W + 1)'(lines_used);
 
 `ifndef SYNTHESIS
   a_alloc_lines :

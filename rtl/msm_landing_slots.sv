@@ -21,6 +21,7 @@ module msm_landing_slots
     output logic [            1:0][WAITER_W-1:0] o_candidate_waiters,
     output logic                                 o_free_valid,
     output logic [ROW_LINES_W-1:0]               o_free_lines,
+    output logic [$clog2(LINES):0]               o_lines_used,
     output logic                                 o_empty
 );
 
@@ -28,15 +29,16 @@ module msm_landing_slots
   localparam int USED_W = SLOT_W + 1;
   localparam int LINES_USED_W = $clog2(LINES) + 1;
 
-  logic [      SLOTS-1:0]               live_r;
-  logic [      SLOTS-1:0][READER_W-1:0] readers_r;
-  logic [      SLOTS-1:0][WAITER_W-1:0] waiters_r;
-  logic [     SLOT_W-1:0]               free_ptr_r;
-  logic [     SLOT_W-1:0]               free_ptr_nxt;
-  logic [     USED_W-1:0]               used_r;
-  logic [ROW_LINES_W-1:0]               free_lines;
-  logic                                 free_blocked;
-  logic                                 free;
+  logic [       SLOTS-1:0]               live_r;
+  logic [       SLOTS-1:0][READER_W-1:0] readers_r;
+  logic [       SLOTS-1:0][WAITER_W-1:0] waiters_r;
+  logic [      SLOT_W-1:0]               free_ptr_r;
+  logic [      SLOT_W-1:0]               free_ptr_nxt;
+  logic [      USED_W-1:0]               used_r;
+  logic [ ROW_LINES_W-1:0]               free_lines;
+  logic [LINES_USED_W-1:0]               lines_used_r;
+  logic                                  free_blocked;
+  logic                                  free;
 
   // candidate lookups for the merge decision
   for (genvar candidate = 0; candidate < 2; candidate++) begin : g_candidate
@@ -104,9 +106,7 @@ module msm_landing_slots
     end
   end
 
-`ifndef SYNTHESIS
-  logic [LINES_USED_W-1:0] lines_used_r;
-
+  // lines in use, for the occupancy counters
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lines_used_r <= '0;
@@ -116,6 +116,9 @@ module msm_landing_slots
     end
   end
 
+  assign o_lines_used = lines_used_r;
+
+`ifndef SYNTHESIS
   a_alloc_free_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> !live_r[i_alloc_slot]);
   a_alloc_order :

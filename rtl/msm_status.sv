@@ -17,6 +17,7 @@ module msm_status
     input  logic                        i_out_log_valid,
     input  errlog_t                     i_out_log,
     input  logic                        i_job_irq,
+    input  logic      [   LND_LINE_W:0] i_land_lines,
     output logic                        o_irq
 );
 
@@ -60,6 +61,12 @@ module msm_status
   logic      [       CNT_W-1:0] counter_r     [NUM_COUNTERS];
   logic      [NUM_COUNTERS-1:0] counter_inc;
   logic      [             1:0] offered;
+
+  // landing occupancy
+  logic      [    LND_LINE_W:0] land_lines_r;
+  logic      [       CNT_W-1:0] land_occ_r;
+  logic      [    LND_LINE_W:0] land_peak_r;
+  logic                         peak_write;
 
   // error log
   errlog_t                      log_mem_r     [   LOG_DEPTH];
@@ -191,6 +198,23 @@ module msm_status
     end
   end
 
+  // landing occupancy, the peak restarts from the current lines on any write
+  assign peak_write = reg_write && word_addr == SREG_LAND_PEAK;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      land_lines_r <= '0;
+      land_occ_r   <= '0;
+      land_peak_r  <= '0;
+    end else begin
+      land_lines_r <= i_land_lines;
+      land_occ_r   <= land_occ_r + CNT_W'(land_lines_r);
+      if (peak_write || land_lines_r > land_peak_r) begin
+        land_peak_r <= land_lines_r;
+      end
+    end
+  end
+
   // latest corrected ecc address
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -270,6 +294,11 @@ module msm_status
           rdata_nxt = ecc_addr_r;
           rerr_nxt  = reg_write;
         end
+        SREG_LAND_OCC: begin
+          rdata_nxt = land_occ_r;
+          rerr_nxt  = reg_write;
+        end
+        SREG_LAND_PEAK:  rdata_nxt = 32'(land_peak_r);
         default:         rerr_nxt = 1'b1;
       endcase
     end
@@ -297,6 +326,14 @@ module msm_status
   a_accept_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     log_accept[2] |-> (!log_valid_r[1] || log_accept[1]) && (!log_valid_r[0] || log_accept[0]));
+  a_peak_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    land_peak_r <= (LND_LINE_W + 1)'(LND_LINES_MAX));
+  a_peak_covers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !peak_write && land_lines_r > land_peak_r |=> land_peak_r == $past(
+      land_lines_r
+  ));
   a_irq_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == $past(
       |(irq_status_r & irq_enable_r)

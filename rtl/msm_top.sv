@@ -210,6 +210,7 @@ module msm_top
   logic [LINE_ADDR_W-1:0] ecc_addr;
   logic      off_wait;
   logic      merge_hit;
+  logic [LND_LINE_W:0] land_lines;
   logic      on_busy;
   logic      on_stall;
   logic      off_busy;
@@ -375,6 +376,7 @@ module msm_top
     .o_cred        (lnd_cred),
     .o_wait        (off_wait),
     .o_merge       (merge_hit),
+    .o_lines_used  (land_lines),
     .o_idle        (landing_idle)
   );
 
@@ -588,6 +590,7 @@ module msm_top
     .i_out_log_valid(out_log_valid),
     .i_out_log      (out_log),
     .i_job_irq      (done_irq),
+    .i_land_lines   (land_lines),
     .o_irq          (o_irq)
   );
 
