@@ -481,6 +481,14 @@ void test_register_model() {
   CHECK_EQ(regs.write(msm::reg::kCycles, 0, 0xF), msm::reg::kSlvErr);
   CHECK_EQ(regs.write(msm::reg::kErrors, 0, 0xF), msm::reg::kSlvErr);
   CHECK_EQ(regs.write(msm::reg::kEccAddr + 1, 0, 0xF), msm::reg::kSlvErr);
+  CHECK_EQ(regs.write(msm::reg::kLandOcc, 0, 0xF), msm::reg::kSlvErr);
+  CHECK_EQ(regs.write(msm::reg::kLandPeak, 5, 0xF), msm::reg::kOkay);
+  CHECK_EQ(regs.write(msm::reg::kLandPeak, 5, 0x7), msm::reg::kSlvErr);
+  CHECK_EQ(regs.read(msm::reg::kLandOcc, data), msm::reg::kOkay);
+  CHECK_EQ(data.has_value(), false);
+  CHECK_EQ(regs.read(msm::reg::kLandPeak, data), msm::reg::kOkay);
+  CHECK_EQ(data.has_value(), false);
+  CHECK_EQ(regs.read(msm::reg::kLandPeak + 4, data), msm::reg::kSlvErr);
   CHECK_EQ(regs.write(msm::reg::kIrqStatus, 3, 0xF), msm::reg::kOkay);
   CHECK_EQ(regs.write(msm::reg::kErrlogPop, 0, 0xF), msm::reg::kOkay);
   CHECK_EQ(regs.read(msm::reg::kErrlogPop + 2, data), msm::reg::kSlvErr);
@@ -539,6 +547,9 @@ void test_register_header() {
   CHECK_EQ(MSM_REG_TBL1_BEATS, msm::reg::kTbl1Beats);
   CHECK_EQ(MSM_REG_OUT_STALL, msm::reg::kOutStall);
   CHECK_EQ(MSM_REG_ERRORS, msm::reg::kErrors);
+  CHECK_EQ(MSM_REG_LAND_OCC, msm::reg::kLandOcc);
+  CHECK_EQ(MSM_REG_LAND_PEAK, msm::reg::kLandPeak);
+  CHECK_EQ(MSM_LAND_PEAK_LINES_MASK, msm::reg::kLandPeakMask);
   CHECK_EQ(MSM_REG_RING_BASE, msm::reg::kRing);
   CHECK_EQ(MSM_ERRLOG_DEPTH, 32);
   CHECK_EQ(MSM_RANGE_TIER_MASK, 1u << 26);

@@ -42,6 +42,7 @@ RegisterModel::Access RegisterModel::access(uint32_t address) {
     case reg::kErrlogHead0:
     case reg::kErrlogHead1:
     case reg::kEccAddr:
+    case reg::kLandOcc:
       return Access::kReadOnly;
     case reg::kCtrl:
     case reg::kRingProd:
@@ -50,6 +51,7 @@ RegisterModel::Access RegisterModel::access(uint32_t address) {
     case reg::kMapMeta:
     case reg::kMapCmd:
     case reg::kIrqEnable:
+    case reg::kLandPeak:
       return Access::kReadWrite;
     case reg::kIrqStatus:
       return Access::kWriteOneClear;
@@ -141,6 +143,9 @@ uint8_t RegisterModel::write(uint32_t address, uint32_t data, uint8_t strobe) {
     }
     case reg::kIrqEnable:
       irq_enable_ = data & 3;
+      return reg::kOkay;
+    case reg::kLandPeak:
+      // the value taken is the occupancy in that cycle, not the data
       return reg::kOkay;
     default:
       // IRQ_STATUS and ERRLOG_POP act on state the testbench checks itself

@@ -45,6 +45,9 @@ constexpr uint32_t kTbl0Beats = 0x0470;
 constexpr uint32_t kTbl1Beats = 0x0474;
 constexpr uint32_t kOutStall = 0x0478;
 constexpr uint32_t kErrors = 0x047C;
+constexpr uint32_t kLandOcc = 0x0480;
+constexpr uint32_t kLandPeak = 0x0484;
+constexpr uint32_t kLandPeakMask = 0x7FF;
 
 constexpr uint32_t kIdValue = 0x4D534D01;
 constexpr uint32_t kCtrlEnable = 1u << 0;
