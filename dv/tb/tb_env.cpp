@@ -63,23 +63,30 @@ void HostMemory::drive(Vmsm_top& top) {
   Traffic& traffic = env_.traffic;
   Random& random = env_.random();
   const bool active = !env_.in_reset;
-  arready_ = active && random.chance(traffic.host_arready);
+  const bool fixed = traffic.host_fixed_latency;
+  arready_ = active && (fixed || random.chance(traffic.host_arready));
   top.m_axi_host_arready = arready_;
 
-  if (!presenting_ && active && !random.chance(traffic.host_rgap)) {
+  const bool gap = !fixed && random.chance(traffic.host_rgap);
+  if (!presenting_ && active && !gap) {
     std::vector<size_t> candidates;
     std::set<uint32_t> seen;
+    size_t oldest = reads_.size();
     for (size_t i = 0; i < reads_.size(); ++i) {
       if (seen.count(reads_[i].id)) continue;
       seen.insert(reads_[i].id);
       if (reads_[i].ready_cycle > env_.now()) continue;
-      if (!traffic.host_interleave && reads_[i].sent > 0) {
+      if (reads_[i].sent > 0 && (!traffic.host_interleave || fixed)) {
         candidates.assign(1, i);
+        oldest = i;
         break;
       }
       candidates.push_back(i);
+      if (oldest == reads_.size() || reads_[i].ready_cycle < reads_[oldest].ready_cycle) oldest = i;
     }
-    if (!candidates.empty()) presenting_ = candidates[random.below(static_cast<uint32_t>(candidates.size()))];
+    if (!candidates.empty()) {
+      presenting_ = fixed ? oldest : candidates[random.below(static_cast<uint32_t>(candidates.size()))];
+    }
   }
   if (presenting_) {
     const ReadBurst& burst = reads_[*presenting_];
@@ -95,13 +102,13 @@ void HostMemory::drive(Vmsm_top& top) {
     top.m_axi_host_rvalid = 0;
   }
 
-  awready_ = active && random.chance(traffic.host_awready);
+  awready_ = active && (fixed || random.chance(traffic.host_awready));
   top.m_axi_host_awready = awready_;
   bool data_wanted = false;
   for (const auto& write : writes_) {
     if (write.received < write.beats) data_wanted = true;
   }
-  wready_ = active && data_wanted && random.chance(traffic.host_wready);
+  wready_ = active && data_wanted && (fixed || random.chance(traffic.host_wready));
   top.m_axi_host_wready = wready_;
 
   if (active && !responses_.empty() && responses_.front().ready_cycle <= env_.now()) {
@@ -157,7 +164,9 @@ void HostMemory::sample(Vmsm_top& top) {
     burst.id = top.m_axi_host_arid;
     burst.address = top.m_axi_host_araddr;
     burst.beats = top.m_axi_host_arlen + 1u;
-    burst.ready_cycle = env_.now() + random.range(traffic.host_latency_min, traffic.host_latency_max);
+    burst.ready_cycle = env_.now() + (traffic.host_fixed_latency
+                                          ? traffic.host_fixed_cycles
+                                          : random.range(traffic.host_latency_min, traffic.host_latency_max));
     burst.order = order_++;
     burst_legal(env_, "host ar", burst.address, top.m_axi_host_arlen, top.m_axi_host_arsize,
                 top.m_axi_host_arburst);
@@ -234,7 +243,8 @@ void HostMemory::sample(Vmsm_top& top) {
       ++write_beats;
       ++target->received;
       if (last) {
-        const uint64_t latency = random.range(1, traffic.host_b_latency_max);
+        const uint64_t latency =
+            traffic.host_fixed_latency ? traffic.host_fixed_cycles : random.range(1, traffic.host_b_latency_max);
         responses_.push_back(Response{target->id, static_cast<uint8_t>(target->error ? 2 : 0), env_.now() + latency});
         writes_.erase(target);
       }

@@ -64,6 +64,10 @@ struct Traffic {
   double host_wready = 0.7;
   uint32_t host_b_latency_max = 20;
   bool host_interleave = true;
+  // every read answers after exactly host_fixed_cycles, at full rate and in
+  // the order the data becomes ready; write responses take as long
+  bool host_fixed_latency = false;
+  uint32_t host_fixed_cycles = 400;
 
   uint32_t table_latency_min = 10;
   uint32_t table_latency_max = 200;
