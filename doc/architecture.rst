@@ -78,18 +78,34 @@ Job front end (``msm_frontend``)
 --------------------------------
 
 The front end takes one job at a time from the register unit and may take
-the next while the previous one drains. It checks ``T``, reads the whole
-table list into a 256-entry table-descriptor RAM, looks up the meta of every
-listed table in the job's copy, and then sends the job record to the output
-stage, either with ``vectors = B * T`` or with the abort cause.
+the next while the previous one drains. For the job on offer it checks ``T``,
+reads the whole table list into one half of the table-descriptor RAM, and
+looks up the meta of every listed table in the job's copy. Only then does it
+take the job and send the job record to the output stage, either with
+``vectors = B * T`` or with the abort cause. The list of the next job is read
+while the bags of the current one are walked, into the half that the job
+two back has left. If the offer is withdrawn first (stop or enable low), the
+front end waits for the list beats it has asked for, discards them and
+leaves the job in the ring.
 
 The host manager keeps four in-order read streams, one ID each (table list,
 offsets, indices, weights). A stream issues a read only when its buffer has
 room for the whole response, so ``rready`` stays high and one stream can
-never block another. Offsets are fetched in blocks per table into a
-double-buffered offsets RAM. Each bag's indices, and its weights in
+never block another. Each bag's indices, and its weights in
 weighted-sum mode, come as one or two bursts (two when the bag crosses a
 4 KB page).
+
+Offsets are fetched one line per table at a time, in rounds of 16 samples,
+into two banks by round parity. Each bank has a half per job, so the offsets
+fetch runs one job ahead of the bag walk and no host round trip is exposed at
+a job boundary. The fetch takes a job as soon as it has asked for every line
+of the previous one. Rounds 0 and 1 go out at once, and a later round only
+once the walk of its own job has left the line two rounds back. The bag walk
+takes the next job as soon as it has read the last descriptor of the current
+one. Every walk entry carries its job's tag, copy, output format, half and a
+three-bit job number, and a bag is walked once the offsets fetch has landed
+its end offset, which it tells by comparing the job numbers and then the
+round and table position.
 
 For each bag the front end reads the table's map word once into one of four
 map slots, so lookups for the next bags overlap the current one. It compares
@@ -381,6 +397,10 @@ directory use 1r1w arrays.
      - 16 KB
      - 256 x 512
      - 2 x fakeram7_256x256
+   * - offsets lines
+     - 64 KB
+     - 2 banks of 512 x 512 (two job halves), error bits in flops
+     - 8 x fakeram7_256x256
    * - history ring
      - 256 entries
      - 1r1w

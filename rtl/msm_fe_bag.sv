@@ -5,7 +5,8 @@ module msm_fe_bag
     parameter int ROUND_W = BATCH_W - 3,
     parameter int WORD_ADDR_W = ADDR_W - 2,
     parameter int OUT_DEPTH = 8,
-    parameter int BAG_DEPTH = BAG_SLOTS
+    parameter int BAG_DEPTH = BAG_SLOTS,
+    parameter int JOB_SEQ_W = 3
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -31,17 +32,16 @@ module msm_fe_bag
     input logic  [WORD_ADDR_W-1:0] i_desc_weights,
 
     // offsets lines
-    input  logic               i_offs_idle,
-    output logic               o_offs_start,
-    output logic               o_offs_done,
-    output logic [BATCH_W-1:0] o_offs_sample,
-    input  logic [ROUND_W-1:0] i_landed_round,
-    input  logic [NUM_T_W-1:0] i_landed_pos,
-    input  logic               i_offs_wr_busy,
-    output logic               o_offs_rd_en,
-    output logic [TABLE_W-1:0] o_offs_rd_pos,
-    input  logic [ LINE_W-1:0] i_offs_rd_data[2],
-    input  logic               i_offs_rd_err [2],
+    output logic                 o_offs_done,
+    output logic [  BATCH_W-1:0] o_offs_sample,
+    input  logic [JOB_SEQ_W-1:0] i_landed_seq,
+    input  logic [  ROUND_W-1:0] i_landed_round,
+    input  logic [  NUM_T_W-1:0] i_landed_pos,
+    input  logic                 i_offs_wr_busy,
+    output logic                 o_offs_rd_en,
+    output logic [    TABLE_W:0] o_offs_rd_pos,
+    input  logic [   LINE_W-1:0] i_offs_rd_data[2],
+    input  logic                 i_offs_rd_err [2],
 
 
     // admitted bags
@@ -72,6 +72,16 @@ module msm_fe_bag
 
   localparam int A_DEPTH = 4;
   localparam int POS_W = BATCH_W + 1;
+  localparam int JOB_DEPTH = 2;
+
+  typedef struct packed {
+    logic [JOB_TAG_W-1:0] tag;
+    logic                 copy;
+    ofmt_e                ofmt;
+    logic [BATCH_W-1:0]   batch;
+    logic [NUM_T_W-1:0]   tables;
+    logic                 half;
+  } job_t;
 
   typedef struct packed {
     logic [TABLE_W-1:0]     table_id;
@@ -81,7 +91,13 @@ module msm_fe_bag
     logic [WORD_ADDR_W-1:0] weights;
   } desc_t;
 
+  // the walk runs into the next job while this one drains, so every entry names its job
   typedef struct packed {
+    logic [JOB_TAG_W-1:0]       tag;
+    logic                       copy;
+    ofmt_e                      ofmt;
+    logic                       half;
+    logic [JOB_SEQ_W-1:0]       seq;
     logic [BATCH_W-1:0] sample;
     logic [TABLE_W-1:0]         pos;
     logic [TABLE_W-1:0]         table_id;
@@ -111,14 +127,14 @@ module msm_fe_bag
     logic [3:0]             word;
   } fetch_t;
 
-  // job
-  logic                             job_active_r;
-  logic     [        JOB_TAG_W-1:0] tag_r;
-  logic                             copy_r;
-  ofmt_e                            ofmt_r;
-  logic     [          BATCH_W-1:0] batch_r;
-  logic     [          NUM_T_W-1:0] tables_r;
-  logic                             half_r;
+  // jobs
+  job_t                             walk_job;
+  job_t                             job_head;
+  logic                             job_valid;
+  logic     [$clog2(JOB_DEPTH+3):0] job_count;
+  job_t                             job_r;
+  logic     [        JOB_SEQ_W-1:0] seq_r;
+  logic     [        JOB_SEQ_W-1:0] seq_next_r;
   logic                             job_start;
 
   // part A: descriptor read and offsets position
@@ -172,6 +188,7 @@ module msm_fe_bag
   logic     [                  6:0] b4_wgt_last_r;
   logic     [                  6:0] b3_idx_last;
   logic     [                  6:0] b3_wgt_last;
+  logic     [        JOB_SEQ_W-1:0] b_seq_gap;
   logic                             b_landed;
   logic                             b_room;
   logic                             b_issue;
@@ -215,20 +232,37 @@ module msm_fe_bag
     return span;
   endfunction
 
-  // job intake, once the previous job has left every stage
-  assign o_walk_ready = !job_active_r && i_offs_idle && !a1_valid_r && !fa_valid &&
-      !b1_valid_r && !b2_valid_r && !b3_valid_r && !b4_valid_r;
-  assign job_start = i_walk_valid && o_walk_ready;
-  assign o_offs_start = job_start;
+  // job queue, popped by part A once it has read the last descriptor
+  assign walk_job = '{
+          tag: i_walk_tag,
+          copy: i_walk_copy,
+          ofmt: i_walk_ofmt,
+          batch: i_walk_batch,
+          tables: i_walk_tables,
+          half: i_walk_half
+      };
+
+  msm_fifo #(
+      .WIDTH($bits(job_t)),
+      .DEPTH(JOB_DEPTH)
+  ) u_job_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(i_walk_valid),
+      .o_push_ready(o_walk_ready),
+      .i_push_data (walk_job),
+      .o_pop_valid (job_valid),
+      .i_pop_ready (job_start),
+      .o_pop_data  (job_head),
+      .o_count     (job_count)
+  );
+
+  assign job_start = job_valid && !a_busy_r;
 
   always_ff @(posedge i_clk) begin
     if (job_start) begin
-      tag_r    <= i_walk_tag;
-      copy_r   <= i_walk_copy;
-      ofmt_r   <= i_walk_ofmt;
-      batch_r  <= i_walk_batch;
-      tables_r <= i_walk_tables;
-      half_r   <= i_walk_half;
+      job_r <= job_head;
+      seq_r <= seq_next_r;
     end
   end
 
@@ -241,7 +275,7 @@ module msm_fe_bag
           weights: i_desc_weights
       };
   assign a_issue = a_busy_r && !i_desc_we && (32'(fa_count) + 32'(a1_valid_r) < A_DEPTH);
-  assign a_last = a_sample_r == batch_r - 1'b1 && NUM_T_W'(a_pos_r) == tables_r - 1'b1;
+  assign a_last = a_sample_r == job_r.batch - 1'b1 && NUM_T_W'(a_pos_r) == job_r.tables - 1'b1;
 
   msm_ram_sp #(
       .DEPTH(2 * NUM_TABLES),
@@ -250,7 +284,7 @@ module msm_fe_bag
       .i_clk  (i_clk),
       .i_ce   (i_desc_we || a_issue),
       .i_we   (i_desc_we),
-      .i_addr (i_desc_we ? i_desc_addr : {half_r, a_pos_r}),
+      .i_addr (i_desc_we ? i_desc_addr : {job_r.half, a_pos_r}),
       .i_wdata(desc_wdata),
       .o_rdata(desc_rdata)
   );
@@ -261,6 +295,11 @@ module msm_fe_bag
 
   always_comb begin
     a1_walk              = '0;
+    a1_walk.tag          = job_r.tag;
+    a1_walk.copy         = job_r.copy;
+    a1_walk.ofmt         = job_r.ofmt;
+    a1_walk.half         = job_r.half;
+    a1_walk.seq          = seq_r;
     a1_walk.sample       = a1_sample_r;
     a1_walk.pos          = a1_pos_r;
     a1_walk.table_id     = desc_rdata.table_id;
@@ -277,29 +316,26 @@ module msm_fe_bag
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      job_active_r <= 1'b0;
-      a_busy_r     <= 1'b0;
-      a_sample_r   <= '0;
-      a_pos_r      <= '0;
-      a1_valid_r   <= 1'b0;
+      seq_next_r <= '0;
+      a_busy_r   <= 1'b0;
+      a_sample_r <= '0;
+      a_pos_r    <= '0;
+      a1_valid_r <= 1'b0;
     end else begin
       if (job_start) begin
-        job_active_r <= 1'b1;
-        a_busy_r     <= 1'b1;
-        a_sample_r   <= '0;
-        a_pos_r      <= '0;
+        seq_next_r <= seq_next_r + 1'b1;
+        a_busy_r   <= 1'b1;
+        a_sample_r <= '0;
+        a_pos_r    <= '0;
       end else if (a_issue) begin
         if (a_last) begin
           a_busy_r <= 1'b0;
-        end else if (NUM_T_W'(a_pos_r) == tables_r - 1'b1) begin
+        end else if (NUM_T_W'(a_pos_r) == job_r.tables - 1'b1) begin
           a_pos_r    <= '0;
           a_sample_r <= a_sample_r + 1'b1;
         end else begin
           a_pos_r <= a_pos_r + 1'b1;
         end
-      end
-      if (o_walk_done) begin
-        job_active_r <= 1'b0;
       end
       a1_valid_r <= a_issue;
     end
@@ -328,8 +364,12 @@ module msm_fe_bag
       .o_count     (fa_count)
   );
 
-  // part B issue: end offset landed and room downstream
-  assign b_landed = {fa_head.end_round, NUM_T_W'(fa_head.pos)} < {i_landed_round, i_landed_pos};
+  // part B issue: end offset landed and room downstream. The landing point is one job
+  // behind the walk (trailing skips) up to two ahead (the next job landed whole), so the
+  // job number difference is taken signed.
+  assign b_seq_gap = fa_head.seq - i_landed_seq;
+  assign b_landed = b_seq_gap[JOB_SEQ_W-1] || (b_seq_gap == '0 &&
+      {fa_head.end_round, NUM_T_W'(fa_head.pos)} < {i_landed_round, i_landed_pos});
   assign b_inflight = 3'(b1_valid_r) + 3'(b2_valid_r) + 3'(b3_valid_r) + 3'(b4_valid_r);
   assign b_room = 32'(bag_count) + 32'(b_inflight) < BAG_DEPTH &&
       32'(idx_count) + 32'(b_inflight) < OUT_DEPTH &&
@@ -337,7 +377,7 @@ module msm_fe_bag
   assign b_issue = fa_valid && b_landed && !i_offs_wr_busy && b_room;
 
   assign o_offs_rd_en = b_issue;
-  assign o_offs_rd_pos = fa_head.pos;
+  assign o_offs_rd_pos = {fa_head.half, fa_head.pos};
   assign o_offs_sample = b_sample_r;
   assign o_offs_done = b_issue && fa_head.job_last;
   assign o_walk_done = o_offs_done;
@@ -355,10 +395,9 @@ module msm_fe_bag
       b3_valid_r <= 1'b0;
       b4_valid_r <= 1'b0;
     end else begin
+      // the sample restarts at a job's last bag, so the next job's offsets wait for its own walk
       if (b_issue) begin
-        b_sample_r <= fa_head.sample;
-      end else if (job_start) begin
-        b_sample_r <= '0;
+        b_sample_r <= fa_head.job_last ? '0 : fa_head.sample;
       end
       b1_valid_r <= b_issue;
       b2_valid_r <= b1_valid_r;
@@ -405,11 +444,11 @@ module msm_fe_bag
 
   always_comb begin
     b4_bag          = '0;
-    b4_bag.tag      = tag_r;
+    b4_bag.tag      = b4_r.tag;
     b4_bag.sample   = b4_r.sample;
     b4_bag.table_id = b4_r.table_id;
     b4_bag.pool     = b4_r.pool;
-    b4_bag.ofmt     = ofmt_r;
+    b4_bag.ofmt     = b4_r.ofmt;
     if (b4_err_r) begin
       b4_bag.err.csr_resp = 1'b1;
     end else if (b4_bad_r) begin
@@ -419,7 +458,7 @@ module msm_fe_bag
     end
   end
 
-  assign b4_rec = '{bag: b4_bag, tpos: b4_r.pos, copy: copy_r};
+  assign b4_rec = '{bag: b4_bag, tpos: b4_r.pos, copy: b4_r.copy};
 
   // bag records wait here while their indices are read; they take a bag slot only
   // at classification, so the queue covers the host read latency
@@ -497,7 +536,7 @@ module msm_fe_bag
   assign o_wgt_len = wgt_head.len;
   assign o_wgt_word = wgt_head.word;
 
-  assign o_idle = !job_active_r && !a1_valid_r && !fa_valid && b_inflight == '0 &&
+  assign o_idle = !job_valid && !a_busy_r && !a1_valid_r && !fa_valid && b_inflight == '0 &&
       bag_count == '0 && !o_bag_valid && !o_idx_valid && !o_wgt_valid;
 
 `ifndef SYNTHESIS
@@ -510,8 +549,14 @@ module msm_fe_bag
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(a_issue && i_desc_we));
   a_walk_job_tables :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    job_start |-> i_walk_tables != '0 && i_walk_tables <= NUM_T_W'(NUM_TABLES) &&
+    i_walk_valid |-> i_walk_tables != '0 && i_walk_tables <= NUM_T_W'(NUM_TABLES) &&
         i_walk_batch != '0);
+  a_job_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(job_count) <= JOB_DEPTH);
+  a_landed_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fa_valid |-> b_seq_gap == JOB_SEQ_W'(1) || b_seq_gap == '0 || b_seq_gap == '1 ||
+        b_seq_gap == JOB_SEQ_W'(-2));
   a_fetch_span :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     b4_valid_r && b4_fetch |-> b4_idx.beats != '0 && b4_idx.beats <= BEATS_W'(65));

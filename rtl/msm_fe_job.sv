@@ -73,7 +73,9 @@ module msm_fe_job
     ST_IDLE,
     ST_DECIDE,
     ST_FETCH,
+    ST_DROP,
     ST_RESULT,
+    ST_TAKE,
     ST_REPORT,
     ST_WALK
   } state_e;
@@ -124,6 +126,8 @@ module msm_fe_job
   logic                        pool_bad;
   logic                        dim_bad;
   logic                        fetch_done;
+  logic                        list_reading;
+  logic                        drop_done;
   logic                        bad_next;
   logic      [    NUM_T_W-1:0] bad_pos_next;
   logic      [    TABLE_W-1:0] bad_table_next;
@@ -194,6 +198,10 @@ module msm_fe_job
   end
 
   assign fetch_done = req_left_r == '0 && beat_cnt_r == job_r.tables && rsp_cnt_r == job_r.tables;
+  assign list_reading = state_r == ST_FETCH || state_r == ST_DROP;
+
+  // a dropped list is done once every beat asked for has landed and been checked
+  assign drop_done = beat_cnt_r == job_r.tables - req_left_r && rsp_cnt_r == beat_cnt_r;
 
   // job sequence
   always_ff @(posedge i_clk) begin
@@ -226,7 +234,7 @@ module msm_fe_job
 
       unique case (state_r)
         ST_IDLE: begin
-          if (o_job_ready && i_job_valid) begin
+          if (run_r && i_job_valid) begin
             state_r <= ST_DECIDE;
           end
         end
@@ -236,7 +244,9 @@ module msm_fe_job
           beat_cnt_r <= '0;
           rsp_cnt_r  <= '0;
           req_left_r <= job_r.tables;
-          if (!tables_ok || job_r.batch == '0) begin
+          if (!i_job_valid) begin
+            state_r <= ST_IDLE;
+          end else if (!tables_ok || job_r.batch == '0) begin
             walk_r  <= 1'b0;
             state_r <= ST_RESULT;
           end else if (!half_busy_r[half_r]) begin
@@ -244,7 +254,7 @@ module msm_fe_job
             state_r <= ST_FETCH;
           end
         end
-        ST_FETCH: begin
+        ST_FETCH, ST_DROP: begin
           if (o_req_valid && i_req_ready) begin
             req_left_r <= req_left_r - NUM_T_W'(burst);
           end
@@ -264,7 +274,13 @@ module msm_fe_job
             bad_table_r <= bad_table_next;
           end
 
-          if (fetch_done) begin
+          if (state_r == ST_DROP) begin
+            if (drop_done) begin
+              state_r <= ST_IDLE;
+            end
+          end else if (!i_job_valid) begin
+            state_r <= ST_DROP;
+          end else if (fetch_done) begin
             state_r <= ST_RESULT;
           end
         end
@@ -272,7 +288,10 @@ module msm_fe_job
           if (walk_r && (list_err_r || bad_r)) begin
             walk_r <= 1'b0;
           end
-          state_r <= ST_REPORT;
+          state_r <= ST_TAKE;
+        end
+        ST_TAKE: begin
+          state_r <= i_job_valid ? ST_REPORT : ST_IDLE;
         end
         ST_REPORT: begin
           if (i_jout_ready) begin
@@ -293,7 +312,7 @@ module msm_fe_job
 
   // job fields, outcome and lookup tracking
   always_ff @(posedge i_clk) begin
-    if (o_job_ready && i_job_valid) begin
+    if (state_r == ST_IDLE && i_job_valid) begin
       job_r <= i_job;
     end
     if (state_r == ST_DECIDE) begin
@@ -369,8 +388,9 @@ module msm_fe_job
     o_log.cause    = err_r;
   end
 
-  // no intake in the first cycle of reset, before the state is known
-  assign o_job_ready   = run_r && state_r == ST_IDLE;
+  // The entry is taken only after its table list is checked, so a stop that withdraws
+  // the offer earlier leaves the job in the ring. No intake in the first cycle of reset.
+  assign o_job_ready   = run_r && state_r == ST_TAKE;
   assign o_walk_valid  = state_r == ST_WALK;
   assign o_walk_tag    = job_r.tag;
   assign o_walk_copy   = job_r.copy;
@@ -384,11 +404,11 @@ module msm_fe_job
 `ifndef SYNTHESIS
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_req_valid && !i_req_ready |=> o_req_valid && $stable(
+    o_req_valid && !i_req_ready |=> state_r == ST_DROP || (o_req_valid && $stable(
       o_req_addr
   ) && $stable(
       o_req_beats
-  ));
+  )));
   a_jout_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_jout_valid && !i_jout_ready |=> o_jout_valid && $stable(
@@ -399,10 +419,13 @@ module msm_fe_job
     i_chk_rsp_valid == chk_pipe_valid_r[CHK_PIPE-1]);
   a_beats_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    beat_pop |-> state_r == ST_FETCH && beat_cnt_r < job_r.tables);
+    beat_pop |-> list_reading && beat_cnt_r < job_r.tables);
   a_burst_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_req_valid |-> burst != '0 && burst <= BEATS_W'(TLIST_BURST));
+  a_taken_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_job_ready && i_job_valid |=> state_r == ST_REPORT);
   a_half_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_walk_valid |-> !half_busy_r[half_r]);
 `endif

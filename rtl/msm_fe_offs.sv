@@ -4,7 +4,8 @@ module msm_fe_offs
     parameter int BEATS_W = 7,
     parameter int ROUND_W = BATCH_W - 3,
     parameter int WORD_ADDR_W = ADDR_W - 2,
-    parameter int EXPECT_DEPTH = 32
+    parameter int EXPECT_DEPTH = 32,
+    parameter int JOB_SEQ_W = 3
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -14,14 +15,16 @@ module msm_fe_offs
     input logic [      TABLE_W:0] i_desc_addr,
     input logic [WORD_ADDR_W-1:0] i_desc_offsets,
 
-    // job of the bag walk
-    output logic               o_job_idle,
-    input  logic               i_job_start,
+    // jobs, fetched ahead of the bag walk
+    input  logic               i_job_valid,
+    output logic               o_job_ready,
     input  logic [BATCH_W-1:0] i_job_batch,
     input  logic [NUM_T_W-1:0] i_job_tables,
     input  logic               i_job_half,
-    input  logic               i_job_done,
-    input  logic [BATCH_W-1:0] i_sample,
+
+    // bag walk: last bag of a job, and the sample of the latest bag
+    input logic               i_walk_done,
+    input logic [BATCH_W-1:0] i_sample,
 
     // offsets stream
     output logic               o_req_valid,
@@ -33,16 +36,19 @@ module msm_fe_offs
     input  logic [ LINE_W-1:0] i_beat_data,
     input  logic               i_beat_err,
 
-    // landed lines, in round then table-list order
-    output logic [ROUND_W-1:0] o_landed_round,
-    output logic [NUM_T_W-1:0] o_landed_pos,
+    // next line to land, in job, round and table-list order
+    output logic [JOB_SEQ_W-1:0] o_landed_seq,
+    output logic [  ROUND_W-1:0] o_landed_round,
+    output logic [  NUM_T_W-1:0] o_landed_pos,
 
-    // line reads of both round parities
-    output logic               o_wr_busy,
-    input  logic               i_rd_en,
-    input  logic [TABLE_W-1:0] i_rd_pos,
-    output logic [ LINE_W-1:0] o_rd_data[2],
-    output logic               o_rd_err [2]
+    // line reads of both round parities at {half, position}
+    output logic              o_wr_busy,
+    input  logic              i_rd_en,
+    input  logic [ TABLE_W:0] i_rd_pos,
+    output logic [LINE_W-1:0] o_rd_data[2],
+    output logic              o_rd_err [2],
+
+    output logic o_idle
 );
 
   localparam int LINE_NUM_W = ADDR_W - 6;
@@ -56,8 +62,11 @@ module msm_fe_offs
 
   typedef struct packed {
     logic               skip;
+    logic               half;
     logic               parity;
     logic [TABLE_W-1:0] pos;
+    logic               round_end;
+    logic               job_end;
   } expect_t;
 
   state_e                             state_r;
@@ -67,24 +76,32 @@ module msm_fe_offs
   logic    [             ROUND_W-1:0] last_round_r;
   logic    [             ROUND_W-1:0] round_r;
   logic    [             NUM_T_W-1:0] pos_r;
-  logic                               done_seen_r;
   logic    [             BATCH_W-1:0] sample_r;
+  logic                               walk_done_r;
+  logic                               walk_half_r;
 
   logic                               o1_valid_r;
   logic    [             ROUND_W-1:0] o1_round_r;
   logic    [             TABLE_W-1:0] o1_pos_r;
+  logic                               o1_round_end_r;
+  logic                               o1_job_end_r;
   logic                               o2_valid_r;
   logic                               o2_need_r;
   logic    [                     3:0] o2_word_r;
   logic    [             ROUND_W-1:0] o2_round_r;
   logic    [             TABLE_W-1:0] o2_pos_r;
+  logic                               o2_round_end_r;
+  logic                               o2_job_end_r;
   logic    [          LINE_NUM_W-1:0] o2_line_r;
 
+  logic    [           JOB_SEQ_W-1:0] landed_seq_r;
   logic    [             ROUND_W-1:0] landed_round_r;
   logic    [             NUM_T_W-1:0] landed_pos_r;
   logic                               wr_valid_r;
   logic                               wr_parity_r;
-  logic    [             TABLE_W-1:0] wr_pos_r;
+  logic    [               TABLE_W:0] wr_addr_r;
+  logic                               wr_round_end_r;
+  logic                               wr_job_end_r;
   logic    [              BANK_W-1:0] wr_data_r;
 
   logic                               rd_issue;
@@ -107,10 +124,14 @@ module msm_fe_offs
   logic    [$clog2(EXPECT_DEPTH+3):0] expect_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                               landed_step;
-  logic    [              BANK_W-1:0] bank_rdata        [2];
+  logic                               step_round_end;
+  logic                               step_job_end;
+
+  // a job is taken once every line of the previous one is asked for
+  assign o_job_ready = state_r == ST_IDLE;
 
   // addresses of this job's offsets arrays, reads yield to list writes
-  assign rd_issue  = state_r == ST_RUN && !i_desc_we && !o1_valid_r && (!o2_valid_r || o2_fire);
+  assign rd_issue = state_r == ST_RUN && !i_desc_we && !o1_valid_r && (!o2_valid_r || o2_fire);
   assign last_step = round_r == last_round_r && pos_r == tables_r - 1'b1;
 
   msm_ram_sp #(
@@ -129,10 +150,11 @@ module msm_fe_offs
   assign o1_carry = 5'(o1_word_addr[3:0]) + 5'(batch_r[3:0]) >= 5'd16;
   assign o1_last = ROUND_W'(batch_r[BATCH_W-1:4]) + ROUND_W'(o1_carry);
 
-  // a line may overwrite its parity once the walk has left the line two rounds back
+  // A line may overwrite its parity once the walk of its own job has left the line two
+  // rounds back. Rounds 0 and 1 go to the job's own half, which the job two back has left.
   assign o2_carry = 5'(o2_word_r) + 5'(sample_r[3:0]) >= 5'd16;
   assign o2_reach = ROUND_W'(sample_r[BATCH_W-1:4]) + ROUND_W'(o2_carry) + 1'b1;
-  assign o2_permit = o2_round_r < ROUND_W'(2) || o2_reach >= o2_round_r;
+  assign o2_permit = o2_round_r < ROUND_W'(2) || (walk_half_r == half_r && o2_reach >= o2_round_r);
   assign o2_skip = !o2_need_r;
   assign o_req_valid = o2_valid_r && o2_need_r && o2_permit && expect_push_ready;
   assign o_req_addr = {o2_line_r, 6'd0};
@@ -140,7 +162,14 @@ module msm_fe_offs
   assign o2_fire = o2_valid_r && expect_push_ready && (o2_skip || (o2_permit && i_req_ready));
 
   assign expect_push = o2_fire;
-  assign expect_push_data = '{skip: o2_skip, parity: o2_round_r[0], pos: o2_pos_r};
+  assign expect_push_data = '{
+          skip: o2_skip,
+          half: half_r,
+          parity: o2_round_r[0],
+          pos: o2_pos_r,
+          round_end: o2_round_end_r,
+          job_end: o2_job_end_r
+      };
 
   msm_fifo #(
       .WIDTH($bits(expect_t)),
@@ -158,9 +187,11 @@ module msm_fe_offs
   );
 
   // one landing every other cycle, so a skip never meets a write
-  assign expect_pop   = expect_valid && !wr_valid_r && (expect_head.skip || i_beat_valid);
+  assign expect_pop = expect_valid && !wr_valid_r && (expect_head.skip || i_beat_valid);
   assign o_beat_ready = expect_valid && !wr_valid_r && !expect_head.skip;
-  assign landed_step  = (expect_pop && expect_head.skip) || wr_valid_r;
+  assign landed_step = (expect_pop && expect_head.skip) || wr_valid_r;
+  assign step_round_end = wr_valid_r ? wr_round_end_r : expect_head.round_end;
+  assign step_job_end = wr_valid_r ? wr_job_end_r : expect_head.job_end;
 
   // issue sequence
   always_ff @(posedge i_clk) begin
@@ -168,28 +199,29 @@ module msm_fe_offs
       state_r        <= ST_IDLE;
       round_r        <= '0;
       pos_r          <= '0;
-      done_seen_r    <= 1'b0;
       o1_valid_r     <= 1'b0;
       o2_valid_r     <= 1'b0;
+      landed_seq_r   <= '0;
       landed_round_r <= '0;
       landed_pos_r   <= '0;
       wr_valid_r     <= 1'b0;
       sample_r       <= '0;
+      walk_done_r    <= 1'b0;
+      walk_half_r    <= 1'b0;
     end else begin
-      sample_r <= i_sample;
-      if (i_job_done) begin
-        done_seen_r <= 1'b1;
+      // the walk's half turns with the sample reset, both a cycle after the last bag
+      sample_r    <= i_sample;
+      walk_done_r <= i_walk_done;
+      if (walk_done_r) begin
+        walk_half_r <= !walk_half_r;
       end
 
       unique case (state_r)
         ST_IDLE: begin
-          if (i_job_start) begin
-            state_r        <= ST_RUN;
-            round_r        <= '0;
-            pos_r          <= '0;
-            done_seen_r    <= 1'b0;
-            landed_round_r <= '0;
-            landed_pos_r   <= '0;
+          if (i_job_valid) begin
+            state_r <= ST_RUN;
+            round_r <= '0;
+            pos_r   <= '0;
           end
         end
         ST_RUN: begin
@@ -205,8 +237,7 @@ module msm_fe_offs
           end
         end
         ST_DRAIN: begin
-          if ((done_seen_r || i_job_done) && !o1_valid_r && !o2_valid_r && !expect_valid &&
-              !wr_valid_r) begin
+          if (!o1_valid_r && !o2_valid_r) begin
             state_r <= ST_IDLE;
           end
         end
@@ -222,7 +253,11 @@ module msm_fe_offs
 
       wr_valid_r <= expect_pop && !expect_head.skip;
       if (landed_step) begin
-        if (landed_pos_r == tables_r - 1'b1) begin
+        if (step_job_end) begin
+          landed_seq_r   <= landed_seq_r + 1'b1;
+          landed_round_r <= '0;
+          landed_pos_r   <= '0;
+        end else if (step_round_end) begin
           landed_pos_r   <= '0;
           landed_round_r <= landed_round_r + 1'b1;
         end else begin
@@ -233,56 +268,73 @@ module msm_fe_offs
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_IDLE && i_job_start) begin
+    if (o_job_ready && i_job_valid) begin
       batch_r      <= i_job_batch;
       tables_r     <= i_job_tables;
       half_r       <= i_job_half;
       last_round_r <= ROUND_W'((i_job_batch + BATCH_W'(15)) >> 4);
     end
     if (rd_issue) begin
-      o1_round_r <= round_r;
-      o1_pos_r   <= pos_r[TABLE_W-1:0];
+      o1_round_r     <= round_r;
+      o1_pos_r       <= pos_r[TABLE_W-1:0];
+      o1_round_end_r <= pos_r == tables_r - 1'b1;
+      o1_job_end_r   <= last_step;
     end
     if (o1_valid_r) begin
-      o2_need_r  <= o1_round_r <= o1_last;
-      o2_word_r  <= o1_word_addr[3:0];
+      o2_need_r <= o1_round_r <= o1_last;
+      o2_word_r <= o1_word_addr[3:0];
       o2_round_r <= o1_round_r;
-      o2_pos_r   <= o1_pos_r;
-      o2_line_r  <= o1_word_addr[WORD_ADDR_W-1:4] + LINE_NUM_W'(o1_round_r);
+      o2_pos_r <= o1_pos_r;
+      o2_line_r <= o1_word_addr[WORD_ADDR_W-1:4] + LINE_NUM_W'(o1_round_r);
+      o2_round_end_r <= o1_round_end_r;
+      o2_job_end_r <= o1_job_end_r;
     end
     if (expect_pop && !expect_head.skip) begin
-      wr_parity_r <= expect_head.parity;
-      wr_pos_r    <= expect_head.pos;
-      wr_data_r   <= {i_beat_err, i_beat_data};
+      wr_parity_r    <= expect_head.parity;
+      wr_addr_r      <= {expect_head.half, expect_head.pos};
+      wr_round_end_r <= expect_head.round_end;
+      wr_job_end_r   <= expect_head.job_end;
+      wr_data_r      <= {i_beat_err, i_beat_data};
     end
   end
 
-  // line banks by round parity
+  // Line banks by round parity, each with a half per job in flight. The error bit
+  // sits in its own flop array to keep the line a whole number of macro columns.
   for (genvar b = 0; b < 2; b++) begin : g_bank
     logic bank_we;
 
     assign bank_we = wr_valid_r && wr_parity_r == 1'(b);
 
     msm_ram_sp #(
-        .DEPTH(NUM_TABLES),
-        .WIDTH(BANK_W)
+        .DEPTH(2 * NUM_TABLES),
+        .WIDTH(LINE_W)
     ) u_bank (
         .i_clk  (i_clk),
         .i_ce   (bank_we || i_rd_en),
         .i_we   (bank_we),
-        .i_addr (bank_we ? wr_pos_r : i_rd_pos),
-        .i_wdata(wr_data_r),
-        .o_rdata(bank_rdata[b])
+        .i_addr (bank_we ? wr_addr_r : i_rd_pos),
+        .i_wdata(wr_data_r[LINE_W-1:0]),
+        .o_rdata(o_rd_data[b])
     );
 
-    assign o_rd_data[b] = bank_rdata[b][LINE_W-1:0];
-    assign o_rd_err[b]  = bank_rdata[b][LINE_W];
+    msm_ram_sp #(
+        .DEPTH(2 * NUM_TABLES),
+        .WIDTH(1)
+    ) u_bank_err (
+        .i_clk  (i_clk),
+        .i_ce   (bank_we || i_rd_en),
+        .i_we   (bank_we),
+        .i_addr (bank_we ? wr_addr_r : i_rd_pos),
+        .i_wdata(wr_data_r[LINE_W]),
+        .o_rdata(o_rd_err[b])
+    );
   end
 
   assign o_wr_busy      = wr_valid_r;
+  assign o_landed_seq   = landed_seq_r;
   assign o_landed_round = landed_round_r;
   assign o_landed_pos   = landed_pos_r;
-  assign o_job_idle     = state_r == ST_IDLE;
+  assign o_idle         = state_r == ST_IDLE && !expect_valid && !wr_valid_r;
 
 `ifndef SYNTHESIS
   a_read_yields :
@@ -292,9 +344,16 @@ module msm_fe_offs
       o_req_addr
   ));
   a_no_stray_beat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_valid |-> state_r != ST_IDLE);
-  a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_start |-> state_r == ST_IDLE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_valid |-> expect_valid);
+  a_job_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_job_valid && o_job_ready |-> !o1_valid_r && !o2_valid_r);
+  a_late_round_own_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_req_valid && o2_round_r >= ROUND_W'(2) |-> walk_half_r == half_r);
+  a_job_end_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    expect_push && expect_push_data.job_end |-> expect_push_data.round_end);
 `endif
 
 endmodule

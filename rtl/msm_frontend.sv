@@ -68,6 +68,7 @@ module msm_frontend
   localparam int ROUND_W = BATCH_W - 3;
   localparam int WORD_ADDR_W = ADDR_W - 2;
   localparam int PL_LAT = 2;
+  localparam int JOB_SEQ_W = 3;
   localparam int STREAM_TLIST = int'(HOST_ID_TLIST);
   localparam int STREAM_OFFSETS = int'(HOST_ID_OFFSETS);
   localparam int STREAM_INDICES = int'(HOST_ID_INDICES);
@@ -121,14 +122,16 @@ module msm_frontend
 
   // offsets
   logic                     offs_idle;
-  logic                     offs_start;
+  logic                     offs_job_ready;
+  logic                     bag_job_ready;
   logic                     offs_done;
   logic   [    BATCH_W-1:0] offs_sample;
+  logic   [  JOB_SEQ_W-1:0] landed_seq;
   logic   [    ROUND_W-1:0] landed_round;
   logic   [    NUM_T_W-1:0] landed_pos;
   logic                     offs_wr_busy;
   logic                     offs_rd_en;
-  logic   [    TABLE_W-1:0] offs_rd_pos;
+  logic   [      TABLE_W:0] offs_rd_pos;
   logic   [     LINE_W-1:0] offs_rd_data    [          2];
   logic                     offs_rd_err     [          2];
 
@@ -274,22 +277,26 @@ module msm_frontend
       .o_idle         (job_idle)
   );
 
+  // checked jobs to the offsets fetch and the bag walk together
+  assign walk_ready = offs_job_ready && bag_job_ready;
+
   msm_fe_offs #(
       .BEATS_W    (BEATS_W),
       .ROUND_W    (ROUND_W),
-      .WORD_ADDR_W(WORD_ADDR_W)
+      .WORD_ADDR_W(WORD_ADDR_W),
+      .JOB_SEQ_W  (JOB_SEQ_W)
   ) u_offs (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_desc_we     (desc_we),
       .i_desc_addr   (desc_addr),
       .i_desc_offsets(desc_offsets),
-      .o_job_idle    (offs_idle),
-      .i_job_start   (offs_start),
+      .i_job_valid   (walk_valid && bag_job_ready),
+      .o_job_ready   (offs_job_ready),
       .i_job_batch   (walk_batch),
       .i_job_tables  (walk_tables),
       .i_job_half    (walk_half),
-      .i_job_done    (offs_done),
+      .i_walk_done   (offs_done),
       .i_sample      (offs_sample),
       .o_req_valid   (req_valid[STREAM_OFFSETS]),
       .i_req_ready   (req_ready[STREAM_OFFSETS]),
@@ -299,24 +306,27 @@ module msm_frontend
       .o_beat_ready  (beat_ready[STREAM_OFFSETS]),
       .i_beat_data   (beat_data[STREAM_OFFSETS]),
       .i_beat_err    (beat_err[STREAM_OFFSETS]),
+      .o_landed_seq  (landed_seq),
       .o_landed_round(landed_round),
       .o_landed_pos  (landed_pos),
       .o_wr_busy     (offs_wr_busy),
       .i_rd_en       (offs_rd_en),
       .i_rd_pos      (offs_rd_pos),
       .o_rd_data     (offs_rd_data),
-      .o_rd_err      (offs_rd_err)
+      .o_rd_err      (offs_rd_err),
+      .o_idle        (offs_idle)
   );
 
   msm_fe_bag #(
       .BEATS_W    (BEATS_W),
       .ROUND_W    (ROUND_W),
-      .WORD_ADDR_W(WORD_ADDR_W)
+      .WORD_ADDR_W(WORD_ADDR_W),
+      .JOB_SEQ_W  (JOB_SEQ_W)
   ) u_bag (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_walk_valid       (walk_valid),
-      .o_walk_ready       (walk_ready),
+      .i_walk_valid       (walk_valid && offs_job_ready),
+      .o_walk_ready       (bag_job_ready),
       .i_walk_tag         (walk_tag),
       .i_walk_copy        (walk_copy),
       .i_walk_ofmt        (walk_ofmt),
@@ -331,10 +341,9 @@ module msm_frontend
       .i_desc_offsets_word(desc_offsets[3:0]),
       .i_desc_indices     (desc_indices),
       .i_desc_weights     (desc_weights),
-      .i_offs_idle        (offs_idle),
-      .o_offs_start       (offs_start),
       .o_offs_done        (offs_done),
       .o_offs_sample      (offs_sample),
+      .i_landed_seq       (landed_seq),
       .i_landed_round     (landed_round),
       .i_landed_pos       (landed_pos),
       .i_offs_wr_busy     (offs_wr_busy),
