@@ -165,6 +165,10 @@ The engine reads from host memory only 64-byte lines that hold data it needs
 the indices and weights of bags it fetches). It may read a line more than
 once. It writes only the output and bitmap regions of memory-mode jobs.
 
+Reads on each host stream follow job order. The streams run ahead of one
+another, so the table list of the next job and the offsets of a taken job
+are read while the indices and weights of earlier jobs are still being read.
+
 Stream rules
 ------------
 
@@ -190,6 +194,15 @@ descriptor into a free entry and then advances ``RING_PROD``. The engine takes
 jobs in ring order while ``CTRL.enable`` is 1 and ``CTRL.stop`` is 0. It may
 start job ``j + 1`` while job ``j`` drains. When a job completes, its status
 is written to ``JOB_STATUS`` and ``RING_CONS`` advances by one.
+
+The engine reads and checks the table list of the oldest job not yet taken
+while earlier jobs are still running, and takes the job once the check is
+done. The outcome of a job (aborted or not) is decided when it is taken. If
+intake closes before then, because ``CTRL.stop`` is set or ``CTRL.enable``
+is cleared, the job is not taken. Its table-list reads already issued
+complete and their data is discarded, it writes no error-log entry and no
+vector, and it stays in the ring. Its table list is read again when intake
+reopens. Only table-list reads are made for a job that is not taken.
 
 Job descriptor
 --------------
@@ -858,7 +871,9 @@ STATUS
      - 0
      - ``CTRL.stop`` is 1 and ``idle`` is 1; the block may then be reset alone
 
-Jobs waiting in the ring but not taken do not clear ``idle``.
+Jobs waiting in the ring but not taken do not clear ``idle``, except that
+``idle`` stays 0 until every table-list read issued for a job not taken has
+completed.
 
 RING_PROD and RING_CONS
 -----------------------
@@ -1185,7 +1200,8 @@ Concurrent requests
        command has completed
    * - ``CTRL.stop`` and a job being taken
      - a job taken before the write response completes normally; no job is
-       taken after it
+       taken after it; a job whose table list is being read is not taken and
+       stays in the ring
    * - two jobs back to back
      - job ``j + 1`` may be read and processed while ``j`` drains; vectors and
        completions keep job order
