@@ -97,8 +97,8 @@ weighted-sum mode, come as one or two bursts (two when the bag crosses a
 
 Offsets are fetched one line per table at a time, in rounds of 16 samples,
 into two banks by round parity. Each bank has a half per job, so the offsets
-fetch runs one job ahead of the bag walk and no host round trip is exposed at
-a job boundary. The fetch takes a job as soon as it has asked for every line
+fetch runs up to one job ahead of the bag walk and the next job's first
+offsets are in place when the walk reaches it. The fetch takes a job as soon as it has asked for every line
 of the previous one. Rounds 0 and 1 go out at once, and a later round only
 once the walk of its own job has left the line two rounds back. The bag walk
 takes the next job as soon as it has read the last descriptor of the current
