@@ -1,6 +1,7 @@
 #include "tb_scenario.h"
 
 #include <algorithm>
+#include <string>
 
 namespace tb {
 
@@ -47,6 +48,18 @@ void finish(Env& env, bool counters) {
   env.check_error_log();
   if (counters) env.check_counters();
   env.check_idle();
+}
+
+void check_landing_idle(Env& env) {
+  const uint32_t before = env.read(msm::reg::kLandOcc);
+  env.run(100);
+  const uint32_t after = env.read(msm::reg::kLandOcc);
+  if (after != before) {
+    env.error("LAND_OCC grew by " + std::to_string(after - before) + " with every job complete");
+  }
+  env.write_checked(msm::reg::kLandPeak, msm::reg::kLandPeakMask);
+  const uint32_t peak = env.read(msm::reg::kLandPeak);
+  if (peak != 0) env.error("LAND_PEAK " + std::to_string(peak) + " after a write with every job complete");
 }
 
 msm::JobDesc scenario_job(Env& env, Workload& work, const Scenario& scenario, bool configure) {

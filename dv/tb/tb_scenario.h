@@ -11,6 +11,10 @@ namespace tb {
 void start(Env& env, uint32_t ctrl = msm::reg::kCtrlEnable);
 void finish(Env& env, bool counters = true);
 
+// with every job complete no landing line is in use: LAND_OCC holds still
+// and a LAND_PEAK write leaves it at 0
+void check_landing_idle(Env& env);
+
 // a table with alternating off-chip and on-chip ranges
 msm::MapEntry mixed_table(Workload& work, uint32_t dim, msm::RowFormat format, uint32_t ranges,
                           uint32_t rows_per_range, bool onchip_first = false);

@@ -1354,29 +1354,33 @@ void test_random_reset(Env& env) {
 
 // performance on the requirements' workload
 
-void report(const char* name, double value, double target, bool at_least) {
+// one figure as a PERF line; a figure on the wrong side of its target fails
+void report(Env& env, const std::string& name, double value, double target, bool at_least) {
   const bool met = at_least ? value >= target : value <= target;
-  std::printf("  PERF %-34s %8.3f target %s %.3f %s\n", name, value, at_least ? ">=" : "<=", target,
+  std::printf("  PERF %-34s %8.3f target %s %.3f %s\n", name.c_str(), value, at_least ? ">=" : "<=", target,
               met ? "PASS" : "MISS");
+  if (!met) {
+    char text[160];
+    std::snprintf(text, sizeof text, "%s %.3f misses its target %s %.3f", name.c_str(), value, at_least ? ">=" : "<=",
+                  target);
+    env.error(text);
+  }
 }
+
+void measure(const std::string& name, double value) { std::printf("  PERF %-34s %8.3f\n", name.c_str(), value); }
 
 void perf_run(Env& env, double onchip_share, bool full_credit) {
   env.traffic.table_fixed_latency = true;
   env.traffic.table_fixed_cycles = 400;
+  env.traffic.host_fixed_latency = true;
+  env.traffic.host_fixed_cycles = 400;
   env.traffic.stream_tready = 1.0;
-  env.traffic.host_arready = 1.0;
-  env.traffic.host_rgap = 0.0;
-  env.traffic.host_latency_min = 40;
-  env.traffic.host_latency_max = 80;
-  env.traffic.host_wready = 1.0;
-  env.traffic.host_awready = 1.0;
   start(env, msm::reg::kCtrlEnable | (full_credit ? msm::reg::kCtrlFullCredit : 0));
   Workload work(env);
   const uint32_t tables = 26;
   const uint32_t onchip_rows = 48;
   const uint32_t offchip_rows = 1u << 20;
   std::vector<TableUse> uses;
-  std::vector<msm::MapEntry> entries;
   for (uint32_t t = 0; t < tables; ++t) {
     std::vector<RangePlan> plan;
     if (onchip_share > 0) plan.push_back({onchip_rows, Tier::kOnChip});
@@ -1390,27 +1394,34 @@ void perf_run(Env& env, double onchip_share, bool full_credit) {
     off.base = work.alloc_offchip_lines(4ull * offchip_rows, 64);
     ++entry.count;
     env.commit_map(0, t, entry);
-    entries.push_back(entry);
     uses.push_back(TableUse{t});
   }
   work.flush_tier();
-  const uint32_t batch = onchip_share > 0 ? 40 : 28;
-  Bags bags(batch);
-  for (uint32_t s = 0; s < batch; ++s) {
-    for (uint32_t t = 0; t < tables; ++t) {
-      const uint32_t length = env.random().range(1, 64);
-      std::vector<uint32_t> bag;
-      for (uint32_t i = 0; i < length; ++i) {
-        const bool on = onchip_share > 0 && env.random().chance(onchip_share);
-        bag.push_back(on ? env.random().below(onchip_rows)
-                         : (onchip_share > 0 ? onchip_rows : 0) + env.random().below(offchip_rows));
+
+  // a stream of jobs sized so that every 20,000-cycle window holds several
+  // job boundaries at the target rates (about 0.43 rows per cycle all
+  // off-chip, 0.9 on the mix)
+  const uint32_t jobs = 8;
+  const uint32_t batch = onchip_share > 0 ? 6 : 3;
+  for (uint32_t j = 0; j < jobs; ++j) {
+    Bags bags(batch);
+    for (uint32_t s = 0; s < batch; ++s) {
+      for (uint32_t t = 0; t < tables; ++t) {
+        const uint32_t length = env.random().range(1, 64);
+        std::vector<uint32_t> bag;
+        for (uint32_t i = 0; i < length; ++i) {
+          const bool on = onchip_share > 0 && env.random().chance(onchip_share);
+          bag.push_back(on ? env.random().below(onchip_rows)
+                           : (onchip_share > 0 ? onchip_rows : 0) + env.random().below(offchip_rows));
+        }
+        bags[s].push_back(bag);
       }
-      bags[s].push_back(bag);
     }
+    JobOptions options;
+    options.tag = 0xF00 + j;
+    env.submit(work.build_job(options, uses, bags), false);
   }
-  JobOptions options;
-  options.tag = 0xF00;
-  env.submit(work.build_job(options, uses, bags));
+  env.advance_producer();
 
   // warm-up: from the first row read, 3,000 cycles
   env.wait_until([&] { return env.table0.bursts + env.table1.bursts > 0; }, 200000, "first row read");
@@ -1421,34 +1432,51 @@ void perf_run(Env& env, double onchip_share, bool full_credit) {
   const uint64_t rows = env.sink.rows;
   const uint32_t busy = env.read(msm::reg::kOffBusy);
   const uint32_t wait = env.read(msm::reg::kOffWait);
-  const uint32_t on_rows = env.read(msm::reg::kOnRows);
-  const uint32_t off_rows = env.read(msm::reg::kOffRows);
+  const uint32_t consumer = env.read(msm::reg::kRingCons);
+  // the occupancy window lies inside the CYCLES window and the peak window
+  // holds both, so the mean can never exceed the peak
+  env.write_checked(msm::reg::kLandPeak, 0);
+  const uint32_t cycles_start = env.read(msm::reg::kCycles);
+  const uint32_t occupancy_start = env.read(msm::reg::kLandOcc);
   const uint64_t begin = env.now();
   env.run(window);
   const uint64_t cycles = env.now() - begin;
+  const uint32_t occupancy_end = env.read(msm::reg::kLandOcc);
+  const uint32_t cycles_end = env.read(msm::reg::kCycles);
+  const uint32_t peak = env.read(msm::reg::kLandPeak);
   const double port0 = double(env.table0.beats - beats0) / cycles;
   const double port1 = double(env.table1.beats - beats1) / cycles;
   const double reduced = double(env.sink.rows - rows) / cycles;
   const uint32_t busy_delta = env.read(msm::reg::kOffBusy) - busy;
   const uint32_t wait_delta = env.read(msm::reg::kOffWait) - wait;
-  const uint32_t dispatched = env.read(msm::reg::kOnRows) - on_rows + env.read(msm::reg::kOffRows) - off_rows;
-  if (env.sink.pending() == 0) env.error("workload ended inside the measurement window");
-  const char* mode = full_credit ? " full_credit" : " default";
-  std::string label;
-  if (onchip_share == 0) {
-    label = std::string("tbl0 read-bus use") + mode;
-    report(label.c_str(), port0, 0.85, true);
-    label = std::string("tbl1 read-bus use") + mode;
-    report(label.c_str(), port1, 0.85, true);
-  } else {
-    label = std::string("rows reduced per cycle") + mode;
-    report(label.c_str(), reduced, 0.9, true);
-    std::printf("  rows dispatched per cycle (counters) %.3f\n", double(dispatched) / cycles);
+  const uint32_t boundaries = (env.read(msm::reg::kRingCons) - consumer) & 0x7F;
+  if (env.sink.pending() == 0) env.error("test construction: workload ended inside the measurement window");
+  if (boundaries < 2) {
+    env.error("test construction: " + std::to_string(boundaries) + " job boundaries inside the window, expected 2 or more");
   }
-  label = std::string("off-chip unlanded wait") + mode;
-  report(label.c_str(), busy_delta ? double(wait_delta) / busy_delta : 1.0, 0.10, false);
+
+  const std::string mode = full_credit ? " full_credit" : " default";
+  if (onchip_share == 0) {
+    report(env, "tbl0 read-bus use" + mode, port0, 0.85, true);
+    report(env, "tbl1 read-bus use" + mode, port1, 0.85, true);
+  } else {
+    report(env, "rows reduced per cycle" + mode, reduced, 0.9, true);
+  }
   if (busy_delta == 0) env.error("OFF_BUSY did not count in the window");
+  report(env, "off-chip unlanded wait" + mode, busy_delta ? double(wait_delta) / busy_delta : 1.0, 0.10, false);
+
+  const uint32_t occupancy_cycles = cycles_end - cycles_start;
+  const uint32_t occupancy = occupancy_end - occupancy_start;
+  measure("landing mean lines" + mode, occupancy_cycles ? double(occupancy) / occupancy_cycles : 0.0);
+  measure("landing peak lines" + mode, peak);
+  measure("job boundaries in window" + mode, boundaries);
+  if (occupancy == 0) env.error("LAND_OCC did not count with off-chip rows in flight");
+  if (peak > kLandingLines) env.error("LAND_PEAK " + std::to_string(peak) + " above the landing lines");
+  if (uint64_t{peak} * occupancy_cycles < occupancy) {
+    env.error("LAND_PEAK " + std::to_string(peak) + " below the mean occupancy of the window");
+  }
   finish(env, false);
+  check_landing_idle(env);
 }
 
 void test_perf_offchip(Env& env) { perf_run(env, 0.0, false); }

@@ -7,6 +7,7 @@ DV_SEED ?= 1
 DV_RANDOM_SEEDS ?= 2 3 4 5 6 7 8 9 10 11 12 13
 DV_JOBS ?= 8
 DV_PERF_TESTS := perf_offchip perf_offchip_full_credit perf_mixed perf_mixed_full_credit
+DV_PERF_SEEDS ?= 1 2 3
 PYTHON ?= python3
 
 # reduced size: the model built with these parameters, and the testbench told
@@ -101,11 +102,15 @@ dv-pool-check: dv-build
 		else echo "FAIL pool check $$test:"; tail -20 $(DV_BUILD)/pool/$$test.check; status=1; fi; \
 	done; exit $$status
 
+# every performance run on several seeds, then the table of figures; a missed
+# target or a run without figures fails
 dv-perf: dv-build
-	@mkdir -p $(DV_BUILD)/logs
-	@for test in $(DV_PERF_TESTS); do \
-		$(DV_BUILD)/obj/tb +test=$$test +seed=$(DV_SEED) +verilator+rand+reset+2 | tee $(DV_BUILD)/logs/$$test.log \
-		| grep -E "^(PASS|FAIL) |PERF"; done
+	@mkdir -p $(DV_BUILD)/perf
+	@rm -f $(DV_BUILD)/perf/*.log
+	@for test in $(DV_PERF_TESTS); do for seed in $(DV_PERF_SEEDS); do echo "$$test $$seed"; done; done | \
+	 xargs -P $(DV_JOBS) -n 2 sh -c '$(DV_BUILD)/obj/tb +test=$$0 +seed=$$1 +verilator+rand+reset+2 \
+	   > $(DV_BUILD)/perf/$$0.$$1.log 2>&1; grep -h -E "^(PASS|FAIL) " $(DV_BUILD)/perf/$$0.$$1.log; true'
+	@$(PYTHON) $(DV_DIR)/py/perf_table.py --tests "$(DV_PERF_TESTS)" --seeds "$(DV_PERF_SEEDS)" $(DV_BUILD)/perf
 
 dv-clean:
 	rm -rf $(DV_BUILD)
