@@ -1,6 +1,7 @@
 #include "tb_scenario.h"
 
 #include <algorithm>
+#include <cstdio>
 #include <string>
 
 namespace tb {
@@ -60,6 +61,21 @@ void check_landing_idle(Env& env) {
   env.write_checked(msm::reg::kLandPeak, msm::reg::kLandPeakMask);
   const uint32_t peak = env.read(msm::reg::kLandPeak);
   if (peak != 0) env.error("LAND_PEAK " + std::to_string(peak) + " after a write with every job complete");
+}
+
+void check_not_taken(Env& env, const JobRecord& job) {
+  const msm::JobDesc& desc = job.result.desc;
+  const uint64_t first = desc.table_list / 64;
+  for (uint64_t line : job.result.read_lines) {
+    if (line >= first && line < first + desc.tables) continue;
+    if (env.host.lines_read.count(line)) {
+      char text[160];
+      std::snprintf(text, sizeof text, "job %u was not taken, yet line 0x%llx beyond its table list was read", desc.tag,
+                    static_cast<unsigned long long>(line * 64));
+      env.error(text);
+      return;
+    }
+  }
 }
 
 msm::JobDesc scenario_job(Env& env, Workload& work, const Scenario& scenario, bool configure) {

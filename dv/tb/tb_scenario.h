@@ -15,6 +15,9 @@ void finish(Env& env, bool counters = true);
 // and a LAND_PEAK write leaves it at 0
 void check_landing_idle(Env& env);
 
+// a job not taken has had at most its table list read
+void check_not_taken(Env& env, const JobRecord& job);
+
 // a table with alternating off-chip and on-chip ranges
 msm::MapEntry mixed_table(Workload& work, uint32_t dim, msm::RowFormat format, uint32_t ranges,
                           uint32_t rows_per_range, bool onchip_first = false);

@@ -693,12 +693,9 @@ void test_stop_idle_reset(Env& env) {
   if (env.jobs_done != done) env.error("a job completed after STATUS.halted");
   std::printf("  %zu of %zu jobs completed before the reset\n", env.jobs_done, env.jobs.size());
   if (env.jobs_done == env.jobs.size()) env.error("test construction: no job was left queued at the stop");
-  // a job not completed was never taken, so its table list was never read
-  for (size_t j = env.jobs_done; j < env.jobs.size(); ++j) {
-    if (env.host.lines_read.count(env.jobs[j]->result.desc.table_list / 64)) {
-      env.error("job " + std::to_string(env.jobs[j]->result.desc.tag) + " was started but not completed at the stop");
-    }
-  }
+  // a job not completed was never taken: its table list may have been read
+  // and discarded, but nothing else
+  for (size_t j = env.jobs_done; j < env.jobs.size(); ++j) check_not_taken(env, *env.jobs[j]);
   env.reset_block_alone();
   first_cycle_accesses(env);
   env.write_checked(msm::reg::kCtrl, msm::reg::kCtrlEnable);

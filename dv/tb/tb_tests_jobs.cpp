@@ -155,8 +155,7 @@ void test_jobs_stop_prefetch(Env& env) {
   if (env.host.outstanding() || env.table0.outstanding() || env.table1.outstanding()) {
     env.error("a transaction is outstanding at STATUS.halted");
   }
-  std::printf("  next job's table list %s before the stop\n",
-              env.host.lines_read.count(next.table_list / 64) ? "was read" : "was not read");
+  check_not_taken(env, *env.jobs[1]);
   env.run(2000);
   env.poll_consumer();
   if (env.jobs_done != 1) env.error("a job completed while stopped");
