@@ -20,6 +20,11 @@ def worst(values, op, name):
     return min(values) if "boundaries" in name else max(values)
 
 
+# the run a test measures, the same for both scheduler modes
+def workload(test):
+    return test.removesuffix("_full_credit").removeprefix("perf_")
+
+
 def main():
     parser = argparse.ArgumentParser(
         description="Performance figures of TEST.SEED.log files, per seed and worst of all seeds.")
@@ -51,7 +56,7 @@ def main():
                     if words[-1] not in MODES:
                         problems.append(f"{test} seed {seed}: no scheduler mode in: {line.strip()}")
                         continue
-                    key = (" ".join(words[:-1]), words[-1])
+                    key = (workload(test), " ".join(words[:-1]), words[-1])
                     if key not in figures:
                         figures[key] = {"op": match["op"], "target": match["target"], "values": {}}
                         order.append(key)
@@ -68,21 +73,22 @@ def main():
             if seen == 0:
                 problems.append(f"{test} seed {seed}: no figures")
 
-    width = max([len(name) for name, _ in order] + [6])
-    header = f"{'figure':<{width}}  {'mode':<11}" + "".join(f"  {'seed ' + s:>8}" for s in seeds)
+    width = max([len(name) for _, name, _ in order] + [6])
+    runs = max([len(run) for run, _, _ in order] + [3])
+    header = f"{'run':<{runs}}  {'figure':<{width}}  {'mode':<11}" + "".join(f"  {'seed ' + s:>8}" for s in seeds)
     header += f"  {'worst':>8}  {'target':>9}  result"
     print(header)
     missed = 0
     for key in order:
-        name, mode = key
+        run, name, mode = key
         entry = figures[key]
         values = entry["values"]
-        row = f"{name:<{width}}  {mode:<11}"
+        row = f"{run:<{runs}}  {name:<{width}}  {mode:<11}"
         for seed in seeds:
             row += f"  {values[seed]:8.3f}" if seed in values else f"  {'-':>8}"
         missing = [s for s in seeds if s not in values]
         if missing:
-            problems.append(f"{name} {mode}: no figure for seed {' '.join(missing)}")
+            problems.append(f"{run} {name} {mode}: no figure for seed {' '.join(missing)}")
         low = worst(list(values.values()), entry["op"], name) if values else float("nan")
         row += f"  {low:8.3f}"
         if entry["op"]:
