@@ -397,8 +397,12 @@ directory use 1r1w arrays.
      - 64 x 512
      - 2 x fakeram7_64x256
    * - table descriptors
-     - 16 KB
-     - 256 x 512
+     - 6.6 KB
+     - 512 x 106 (two job halves of 256)
+     - 2 x fakeram7_256x256
+   * - offsets addresses
+     - 2.9 KB
+     - 512 x 46 (two job halves of 256)
      - 2 x fakeram7_256x256
    * - offsets lines
      - 64 KB
