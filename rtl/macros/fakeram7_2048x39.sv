@@ -19,4 +19,18 @@ module fakeram7_2048x39 (
     end
   end
 
+`ifndef SYNTHESIS
+  // testbench backdoor, called from C++ after svSetScope on one instance
+  export "DPI-C" function fakeram7_2048x39_read;
+  export "DPI-C" function fakeram7_2048x39_flip;
+
+  function automatic longint fakeram7_2048x39_read(input int addr);
+    return longint'(mem[addr[10:0]]);
+  endfunction
+
+  function automatic void fakeram7_2048x39_flip(input int addr, input longint mask);
+    mem[addr[10:0]] = mem[addr[10:0]] ^ mask[38:0];
+  endfunction
+`endif
+
 endmodule
