@@ -94,14 +94,115 @@ bool ErrorMap::any(uint64_t address, uint64_t bytes) const {
   return false;
 }
 
-void TierImage::write_line(uint32_t line, const uint8_t* data, uint64_t strobe) {
-  if (line >= lines_) return;
+uint8_t secded_check(uint64_t data) {
+  // data bit c has the c-th weight-3 column below 56 and a weight-5 column above
+  static const std::array<uint8_t, 64> columns = [] {
+    std::array<uint8_t, 64> table{};
+    unsigned c = 0;
+    for (unsigned weight : {3u, 5u}) {
+      for (unsigned value = 0; value < 256 && c < 64; ++value) {
+        if (static_cast<unsigned>(__builtin_popcount(value)) == weight) {
+          table[c++] = static_cast<uint8_t>(value);
+        }
+      }
+    }
+    return table;
+  }();
+  uint8_t check = 0;
+  for (unsigned c = 0; c < 64; ++c) {
+    if ((data >> c) & 1) check ^= columns[c];
+  }
+  return check;
+}
+
+unsigned WordFlips::count() const {
+  return static_cast<unsigned>(__builtin_popcountll(data) + __builtin_popcount(check));
+}
+
+WordState WordFlips::state() const {
+  const unsigned flipped = count();
+  return flipped == 0 ? WordState::kClean : flipped == 1 ? WordState::kCorrectable : WordState::kUncorrectable;
+}
+
+bool TierImage::write_line(uint32_t line, const uint8_t* data, uint64_t strobe) {
+  if (line >= lines_) return true;
   uint8_t* target = &bytes_[static_cast<size_t>(line) * kLineBytes];
+  auto faults = flips_.find(line);
+  bool okay = true;
+  uint64_t kept = 0;
+  if (strobe != ~0ull && strobe != 0 && faults != flips_.end()) {
+    for (unsigned w = 0; w < kWordsPerLine; ++w) {
+      const uint64_t bytes = (strobe >> (8 * w)) & 0xFF;
+      if (faults->second[w].state() == WordState::kUncorrectable && bytes != 0xFF) {
+        kept |= 0xFFull << (8 * w);
+        okay = false;
+      }
+    }
+  }
   for (unsigned i = 0; i < kLineBytes; ++i) {
-    if ((strobe >> i) & 1) target[i] = data[i];
+    if (((strobe & ~kept) >> i) & 1) target[i] = data[i];
+  }
+  // every word but a kept one is written with a fresh code
+  if (strobe != 0 && faults != flips_.end()) {
+    for (unsigned w = 0; w < kWordsPerLine; ++w) {
+      if (!((kept >> (8 * w)) & 1)) faults->second[w] = WordFlips{};
+    }
+    if (kept == 0) flips_.erase(faults);
   }
   // a partial write to a never-written line leaves the rest unknown
   if (strobe == ~0ull) written_[line] = true;
+  return okay;
+}
+
+void TierImage::flip(uint32_t line, unsigned word, unsigned bit) {
+  WordFlips& flips = flips_[line][word % kWordsPerLine];
+  if (bit < 64) {
+    flips.data ^= 1ull << bit;
+  } else {
+    flips.check = static_cast<uint8_t>(flips.check ^ (1u << (bit - 64)));
+  }
+}
+
+WordFlips TierImage::flips(uint32_t line, unsigned word) const {
+  auto it = flips_.find(line);
+  return it == flips_.end() ? WordFlips{} : it->second[word % kWordsPerLine];
+}
+
+bool TierImage::any_word(uint32_t line, WordState state) const {
+  auto it = flips_.find(line);
+  if (it == flips_.end()) return false;
+  return std::any_of(it->second.begin(), it->second.end(),
+                     [&](const WordFlips& flips) { return flips.state() == state; });
+}
+
+void TierImage::scrub(uint32_t line) {
+  auto it = flips_.find(line);
+  if (it == flips_.end()) return;
+  bool left = false;
+  for (auto& flips : it->second) {
+    if (flips.state() == WordState::kCorrectable) flips = WordFlips{};
+    left = left || flips.count() != 0;
+  }
+  if (!left) flips_.erase(it);
+}
+
+void TierImage::raw_line(uint32_t line, uint8_t* data) const {
+  std::memcpy(data, this->line(line), kLineBytes);
+  auto it = flips_.find(line);
+  if (it == flips_.end()) return;
+  for (unsigned w = 0; w < kWordsPerLine; ++w) {
+    for (unsigned b = 0; b < 8; ++b) data[8 * w + b] ^= static_cast<uint8_t>(it->second[w].data >> (8 * b));
+  }
+}
+
+std::vector<uint32_t> TierImage::faulty_lines() const {
+  std::vector<uint32_t> lines;
+  for (const auto& [line, words] : flips_) {
+    if (std::any_of(words.begin(), words.end(), [](const WordFlips& flips) { return flips.count() != 0; })) {
+      lines.push_back(line);
+    }
+  }
+  return lines;
 }
 
 }  // namespace msm

@@ -1,7 +1,9 @@
 #pragma once
 
+#include <array>
 #include <cstddef>
 #include <cstdint>
+#include <map>
 #include <memory>
 #include <unordered_map>
 #include <vector>
@@ -52,7 +54,24 @@ class ErrorMap {
   std::unordered_map<uint64_t, uint8_t> lines_;
 };
 
-// on-chip tier contents as the testbench loaded them
+constexpr unsigned kWordsPerLine = 8;
+constexpr unsigned kCodeBits = 72;
+
+// check bits of the tier's Hsiao (72,64) code
+uint8_t secded_check(uint64_t data);
+
+enum class WordState : uint8_t { kClean, kCorrectable, kUncorrectable };
+
+// bits flipped in one stored 72-bit code word: data bits 0 to 63, check bits 64 to 71
+struct WordFlips {
+  uint64_t data = 0;
+  uint8_t check = 0;
+  unsigned count() const;
+  WordState state() const;
+};
+
+// on-chip tier contents as the testbench loaded them, with the code-word
+// errors injected into the stored lines
 class TierImage {
  public:
   explicit TierImage(uint32_t lines = 0) { resize(lines); }
@@ -60,17 +79,34 @@ class TierImage {
     lines_ = lines;
     bytes_.assign(static_cast<size_t>(lines) * kLineBytes, 0);
     written_.assign(lines, false);
+    flips_.clear();
   }
   uint32_t lines() const { return lines_; }
-  void write_line(uint32_t line, const uint8_t* data, uint64_t strobe);
+  // a load-port write beat; returns false when an uncorrectable word that the
+  // strobes do not fully cover keeps its stored contents (SLVERR)
+  bool write_line(uint32_t line, const uint8_t* data, uint64_t strobe);
   const uint8_t* line(uint32_t line) const { return &bytes_[static_cast<size_t>(line) * kLineBytes]; }
   bool written(uint32_t line) const { return line < lines_ && written_[line]; }
   void invalidate() { std::fill(written_.begin(), written_.end(), false); }
 
+  // injected errors
+  void flip(uint32_t line, unsigned word, unsigned bit);
+  WordFlips flips(uint32_t line, unsigned word) const;
+  bool correctable(uint32_t line) const { return any_word(line, WordState::kCorrectable); }
+  bool uncorrectable(uint32_t line) const { return any_word(line, WordState::kUncorrectable); }
+  // the scrub of a line: correctable words rewritten, uncorrectable ones kept
+  void scrub(uint32_t line);
+  // data as stored, with the injected data-bit flips
+  void raw_line(uint32_t line, uint8_t* data) const;
+  std::vector<uint32_t> faulty_lines() const;
+
  private:
+  bool any_word(uint32_t line, WordState state) const;
+
   uint32_t lines_ = 0;
   std::vector<uint8_t> bytes_;
   std::vector<bool> written_;
+  std::map<uint32_t, std::array<WordFlips, kWordsPerLine>> flips_;
 };
 
 }  // namespace msm

@@ -149,6 +149,11 @@ std::vector<uint32_t> ReferenceModel::pool_bag(const JobDesc& job, const TableDe
         } else {
           std::memcpy(&row[l * kLineBytes], memories.tier->line(tier_line), kLineBytes);
         }
+        // every word of every line is checked, bytes beyond the row included
+        if (memories.tier && memories.tier->uncorrectable(tier_line)) cause |= kCauseEccUncorr;
+        if (memories.tier && (memories.tier->uncorrectable(tier_line) || memories.tier->correctable(tier_line))) {
+          ++stats.faulty_reads[tier_line];
+        }
       }
     }
     element_values(lookup_result.format, dim, row.data(), values);

@@ -2,6 +2,7 @@
 
 #include <array>
 #include <cstdint>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -121,6 +122,8 @@ struct JobStatistics {
   uint64_t rows_offchip = 0;
   uint64_t lines_offchip = 0;
   uint64_t poisoned_bags = 0;
+  // reads of tier lines that hold an injected error, per line
+  std::map<uint32_t, uint32_t> faulty_reads;
 };
 
 struct JobResult {

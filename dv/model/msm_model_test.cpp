@@ -294,6 +294,92 @@ void test_row_error_poisons_readers() {
   CHECK_EQ(result.bitmap().at(0), uint8_t{0x03});
 }
 
+// the Hsiao columns, the error classes and the tier's write and scrub rules
+void test_tier_ecc() {
+  CHECK_EQ(msm::secded_check(1), uint8_t{0x07});
+  CHECK_EQ(msm::secded_check(1ull << 55), uint8_t{0xE0});
+  CHECK_EQ(msm::secded_check(1ull << 56), uint8_t{0x1F});
+  CHECK_EQ(msm::secded_check(1ull << 63), uint8_t{0x57});
+  CHECK_EQ(msm::secded_check(0x0123456789ABCDEFull),
+           uint8_t(msm::secded_check(0x0123456700000000ull) ^ msm::secded_check(0x89ABCDEFull)));
+  // single flips give distinct columns, double flips an even nonzero syndrome
+  auto syndrome = [](unsigned bit) {
+    return bit < 64 ? msm::secded_check(1ull << bit) : static_cast<uint8_t>(1u << (bit - 64));
+  };
+  for (unsigned a = 0; a < msm::kCodeBits; ++a) {
+    CHECK_EQ(__builtin_popcount(syndrome(a)) % 2, 1);
+    for (unsigned b = a + 1; b < msm::kCodeBits; ++b) {
+      CHECK_EQ(syndrome(a) != syndrome(b), true);
+      const uint8_t both = syndrome(a) ^ syndrome(b);
+      CHECK_EQ(both != 0 && __builtin_popcount(both) % 2 == 0, true);
+    }
+  }
+
+  msm::TierImage tier(64);
+  uint8_t line[64];
+  for (unsigned i = 0; i < 64; ++i) line[i] = static_cast<uint8_t>(i);
+  tier.write_line(5, line, ~0ull);
+  tier.flip(5, 0, 70);
+  CHECK_EQ(tier.correctable(5), true);
+  CHECK_EQ(tier.uncorrectable(5), false);
+  tier.flip(5, 3, 1);
+  tier.flip(5, 3, 40);
+  CHECK_EQ(tier.uncorrectable(5), true);
+  uint8_t raw[64];
+  tier.raw_line(5, raw);
+  CHECK_EQ(raw[24], uint8_t{24 ^ 0x02});
+  CHECK_EQ(raw[29], uint8_t{29 ^ 0x01});
+  CHECK_EQ(raw[0], uint8_t{0});
+  tier.scrub(5);
+  CHECK_EQ(tier.correctable(5), false);
+  CHECK_EQ(tier.flips(5, 3).count(), 2u);
+  // a strobe short of word 3 keeps it, one covering it repairs it
+  uint8_t data[64];
+  std::memset(data, 0xEE, sizeof data);
+  CHECK_EQ(tier.write_line(5, data, 0xFull << 24 | 0x1ull << 8), false);
+  CHECK_EQ(tier.line(5)[24], uint8_t{24});
+  CHECK_EQ(tier.line(5)[8], uint8_t{0xEE});
+  CHECK_EQ(tier.uncorrectable(5), true);
+  CHECK_EQ(tier.write_line(5, data, 0xFFull << 24), true);
+  CHECK_EQ(tier.line(5)[24], uint8_t{0xEE});
+  CHECK_EQ(tier.faulty_lines().empty(), true);
+}
+
+void test_ecc_poisons_readers() {
+  Fixture fixture;
+  msm::MapEntry entry;
+  entry.dim = 64;
+  entry.count = 1;
+  entry.ranges[0] = msm::Range{9, msm::Tier::kOnChip, msm::RowFormat::kBf16, 2, 100};
+  fixture.model.set_map(0, 1, entry);
+  uint8_t line[64];
+  for (unsigned i = 0; i < 64; ++i) line[i] = static_cast<uint8_t>(0x3F00 >> (8 * (i % 2)));
+  for (uint32_t l = 100; l < 120; ++l) fixture.tier.write_line(l, line, ~0ull);
+  fixture.table(0, 1, msm::PoolMode::kSum);
+  const uint32_t offsets[4] = {0, 2, 3, 5};
+  fixture.host.write(0x10000, offsets, sizeof offsets);
+  const uint32_t indices[5] = {1, 4, 4, 2, 1};
+  fixture.host.write(0x20000, indices, sizeof indices);
+  msm::JobDesc job;
+  job.batch = 3;
+  job.tables = 1;
+  job.table_list = 0x1000;
+  const msm::JobResult clean = fixture.model.run_job(job, fixture.memories());
+  fixture.tier.flip(103, 6, 12);               // row 1, second line: corrected
+  fixture.tier.flip(108, 2, 3);                // row 4, first line: uncorrectable
+  fixture.tier.flip(108, 2, 66);
+  const msm::JobResult result = fixture.model.run_job(job, fixture.memories());
+  CHECK_EQ(result.vectors[0].poison, true);
+  CHECK_EQ(result.vectors[0].cause, uint32_t{msm::kCauseEccUncorr});
+  CHECK_EQ(result.vectors[1].poison, true);
+  CHECK_EQ(result.vectors[2].poison, false);
+  CHECK_EQ(result.vectors[2].data == clean.vectors[2].data, true);
+  CHECK_EQ(result.stats.faulty_reads.at(103), 2u);
+  CHECK_EQ(result.stats.faulty_reads.at(108), 2u);
+  CHECK_EQ(result.stats.faulty_reads.size(), size_t{2});
+  CHECK_EQ(result.log.size(), size_t{2});
+}
+
 // the four-stream walk-through of section 3.2: one loop iteration recorded as
 // A1 B1 C2 D1 A2 D2 A3 D3 with PC_D current at D3
 void test_paper_walk_through() {
@@ -576,6 +662,8 @@ int main() {
   run("two_paths_mean_bf16", test_two_paths_mean_bf16);
   run("errors", test_errors);
   run("row_error_poisons_readers", test_row_error_poisons_readers);
+  run("tier_ecc", test_tier_ecc);
+  run("ecc_poisons_readers", test_ecc_poisons_readers);
   run("spec_encoding", test_spec_encoding);
   run("register_model", test_register_model);
   run("register_header", test_register_header);
