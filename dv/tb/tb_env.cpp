@@ -820,6 +820,12 @@ void Env::reset_all(uint32_t cycles) {
   expected_rows_off = 0;
   expected_log.clear();
   log_seen.clear();
+  expected_ecc_uncorr = 0;
+  ecc_corr_min = 0;
+  ecc_corr_max = 0;
+  ecc_addr = 0;
+  ecc_addr_candidates.clear();
+  ecc_addr_certain = false;
   staged_jobs = 0;
   for (TableMemory* port : {&table0, &table1}) {
     port->beats = 0;
@@ -918,12 +924,38 @@ uint8_t Env::load_write(uint32_t address, const std::vector<Line>& data, const s
   return burst.resp;
 }
 
-void Env::note_load_write(const LoadDriver::Burst& burst) {
-  if (burst.size != 6 || burst.burst != 1 || burst.resp == msm::reg::kSlvErr) return;
+uint8_t Env::note_load_write(const LoadDriver::Burst& burst) {
+  char text[160];
+  if (burst.size != 6 || burst.burst != 1) {
+    if (burst.resp != msm::reg::kSlvErr) {
+      std::snprintf(text, sizeof text, "load write id 0x%02x of size %u type %u: response %u, expected SLVERR",
+                    burst.id, burst.size, burst.burst, burst.resp);
+      error(text);
+    }
+    return msm::reg::kSlvErr;
+  }
+  bool beyond = false;
+  bool kept = false;
   for (uint32_t beat = 0; beat < burst.beats; ++beat) {
     const uint64_t line = (burst.address & ~63ull) / 64 + beat;
-    if (line < tier_lines) tier.write_line(static_cast<uint32_t>(line), burst.data[beat].data(), burst.strobes[beat]);
+    if (line >= tier_lines) {
+      beyond = true;
+      continue;
+    }
+    const uint32_t tier_line = static_cast<uint32_t>(line);
+    const uint64_t strobe = burst.strobes[beat];
+    // the read of a read-modify-write is checked like any other
+    if (strobe != ~0ull && strobe != 0) note_tier_read(tier_line);
+    if (!tier.write_line(tier_line, burst.data[beat].data(), strobe)) kept = true;
+    if (!tier.correctable(tier_line)) ecc_unread.erase(tier_line);
   }
+  const uint8_t expected = beyond ? msm::reg::kDecErr : kept ? msm::reg::kSlvErr : msm::reg::kOkay;
+  if (burst.resp != expected) {
+    std::snprintf(text, sizeof text, "load write id 0x%02x at 0x%x: response %u, expected %u", burst.id,
+                  burst.address, burst.resp, expected);
+    error(text);
+  }
+  return expected;
 }
 
 void Env::check_load_read(const LoadDriver::Burst& burst) {
@@ -935,18 +967,80 @@ void Env::check_load_read(const LoadDriver::Burst& burst) {
   for (uint32_t beat = 0; beat < burst.beats; ++beat) {
     const uint64_t line = (burst.address & ~63ull) / 64 + beat;
     const bool inside = line < tier_lines;
-    const uint8_t expected_resp = inside ? msm::reg::kOkay : msm::reg::kDecErr;
+    const bool uncorrectable = inside && tier.uncorrectable(static_cast<uint32_t>(line));
+    const uint8_t expected_resp = !inside ? msm::reg::kDecErr : uncorrectable ? msm::reg::kSlvErr : msm::reg::kOkay;
     if (burst.beat_resp[beat] != expected_resp) {
       std::snprintf(text, sizeof text, "load read id 0x%02x line %llu: resp %u, expected %u", burst.id,
                     static_cast<unsigned long long>(line), burst.beat_resp[beat], expected_resp);
       error(text);
     }
-    Line zero{};
-    const uint8_t* expected = inside ? tier.line(static_cast<uint32_t>(line)) : zero.data();
-    if (std::memcmp(burst.data[beat].data(), expected, 64) != 0) {
+    // an uncorrectable line returns its data as stored
+    Line expected{};
+    if (uncorrectable) {
+      tier.raw_line(static_cast<uint32_t>(line), expected.data());
+    } else if (inside) {
+      std::memcpy(expected.data(), tier.line(static_cast<uint32_t>(line)), 64);
+    }
+    if (inside) note_tier_read(static_cast<uint32_t>(line));
+    if (std::memcmp(burst.data[beat].data(), expected.data(), 64) != 0) {
       std::snprintf(text, sizeof text, "load read id 0x%02x beat %u (line %llu): data differs from what was written",
                     burst.id, beat, static_cast<unsigned long long>(line));
       error(text);
+    }
+  }
+}
+
+void Env::inject_ecc(uint32_t line, unsigned word, unsigned bit) {
+  backdoor.flip(line, word, bit);
+  tier.flip(line, word, bit);
+  if (tier.correctable(line)) {
+    ecc_unread.insert(line);
+  } else {
+    ecc_unread.erase(line);
+  }
+}
+
+void Env::note_tier_read(uint32_t line, uint32_t reads) {
+  if (tier.uncorrectable(line)) expected_ecc_uncorr += reads;
+  if (!tier.correctable(line)) return;
+  ecc_corr_max += reads;
+  if (ecc_unread.erase(line)) {
+    ++ecc_corr_min;
+    ecc_addr_certain = true;
+  }
+  ecc_addr_candidates.insert(line);
+}
+
+bool Env::stored_line_matches(uint32_t line, bool scrubbed) {
+  const RawLine raw = backdoor.read(line);
+  const uint8_t* bytes = tier.line(line);
+  for (unsigned w = 0; w < msm::kWordsPerLine; ++w) {
+    msm::WordFlips flips = tier.flips(line, w);
+    if (scrubbed && flips.state() == msm::WordState::kCorrectable) flips = msm::WordFlips{};
+    uint64_t data = 0;
+    for (unsigned b = 0; b < 8; ++b) data |= uint64_t{bytes[8 * w + b]} << (8 * b);
+    if (raw.data[w] != (data ^ flips.data)) return false;
+    if (raw.check[w] != (msm::secded_check(data) ^ flips.check)) return false;
+  }
+  return true;
+}
+
+void Env::settle_scrubs(bool expect_clean, uint64_t limit) {
+  std::vector<uint32_t> pending;
+  for (uint32_t line : tier.faulty_lines()) {
+    if (tier.correctable(line) && !ecc_unread.count(line)) pending.push_back(line);
+  }
+  auto scrubbed = [&] {
+    return std::all_of(pending.begin(), pending.end(), [&](uint32_t line) { return stored_line_matches(line, true); });
+  };
+  for (uint64_t waited = 0; waited < limit && !scrubbed(); waited += 16) run(16);
+  for (uint32_t line : pending) {
+    if (stored_line_matches(line, true)) {
+      tier.scrub(line);
+    } else if (!stored_line_matches(line, false)) {
+      error("tier line " + std::to_string(line) + " holds neither its injected error nor its scrubbed code");
+    } else if (expect_clean) {
+      error("tier line " + std::to_string(line) + " not scrubbed after its corrected read");
     }
   }
 }
@@ -1011,6 +1105,7 @@ unsigned Env::submit(const msm::JobDesc& job, bool advance) {
   expected_bags += result.vectors.size();
   expected_rows_on += result.stats.rows_onchip;
   expected_rows_off += result.stats.rows_offchip;
+  for (const auto& [line, reads] : result.stats.faulty_reads) note_tier_read(line, reads);
 
   record->entry = (registers.producer() + staged_jobs) & 63;
   const msm::DescriptorWords words = msm::encode_job(job);
@@ -1193,6 +1288,27 @@ void Env::check_counters() {
   expect(msm::reg::kOnRows, expected_rows_on, "ON_ROWS");
   expect(msm::reg::kOffRows, expected_rows_off, "OFF_ROWS");
   expect(msm::reg::kMerges, expected_rows_off - table0.bursts - table1.bursts, "MERGES");
+
+  // a line read again before its scrub lands counts again, so ECC_CORR has a range
+  expect(msm::reg::kEccUncorr, expected_ecc_uncorr, "ECC_UNCORR");
+  const uint32_t corrected = read(msm::reg::kEccCorr);
+  if (corrected < ecc_corr_min || corrected > ecc_corr_max) {
+    std::snprintf(text, sizeof text, "counter ECC_CORR = %u, expected %llu to %llu", corrected,
+                  static_cast<unsigned long long>(ecc_corr_min), static_cast<unsigned long long>(ecc_corr_max));
+    error(text);
+  }
+  ecc_corr_min = ecc_corr_max = corrected;
+  const uint32_t address = read(msm::reg::kEccAddr);
+  const bool allowed = ecc_addr_candidates.count(address) || (!ecc_addr_certain && address == ecc_addr);
+  if (!allowed) {
+    std::string lines;
+    for (uint32_t line : ecc_addr_candidates) lines += " " + std::to_string(line);
+    if (!ecc_addr_certain) lines += " " + std::to_string(ecc_addr);
+    error("ECC_ADDR = " + std::to_string(address) + ", expected one of" + lines);
+  }
+  ecc_addr = address;
+  ecc_addr_candidates.clear();
+  ecc_addr_certain = false;
 }
 
 void Env::describe_bag(unsigned copy, const msm::ExpectedVector& vector) {

@@ -16,6 +16,7 @@
 #include "msm_regs_model.h"
 #include "msm_spec.h"
 #include "pool_dump.h"
+#include "tb_backdoor.h"
 #include "verilated.h"
 #if VM_TRACE
 #include "verilated_vcd_c.h"
@@ -358,8 +359,19 @@ class Env {
   uint8_t load_read(uint32_t address, uint32_t beats, std::vector<Line>& data, uint32_t size = 6,
                     uint32_t burst = 1);
   // tier image after a completed load write; a completed load read against it
-  void note_load_write(const LoadDriver::Burst& burst);
+  // returns the response the specification gives the burst
+  uint8_t note_load_write(const LoadDriver::Burst& burst);
   void check_load_read(const LoadDriver::Burst& burst);
+
+  // on-chip tier errors injected through the backdoor and the counters they move
+  void inject_ecc(uint32_t line, unsigned word, unsigned bit);
+  void note_tier_read(uint32_t line, uint32_t reads = 1);
+  // stored line against the image, its injected errors and, with scrubbed,
+  // its correctable words rewritten
+  bool stored_line_matches(uint32_t line, bool scrubbed);
+  // waits for the scrubs of the lines read so far; a line may also keep its
+  // error (dropped scrub) unless every scrub must have landed
+  void settle_scrubs(bool expect_clean, uint64_t limit = 4000);
 
   // jobs
   unsigned submit(const msm::JobDesc& job, bool advance = true);
@@ -405,6 +417,18 @@ class Env {
   uint64_t expected_rows_on = 0;
   uint64_t expected_rows_off = 0;
   std::vector<msm::LogEntry> expected_log;
+  uint64_t expected_ecc_uncorr = 0;
+  uint64_t ecc_corr_min = 0;
+  uint64_t ecc_corr_max = 0;
+  TierBackdoor backdoor{kNumBanks};
+  // correctable lines not read since the error was injected: their next read
+  // is certainly corrected
+  std::set<uint32_t> ecc_unread;
+  // ECC_ADDR: the last value known, and the lines read with a correctable
+  // word since then (certain marks that at least one was corrected)
+  uint32_t ecc_addr = 0;
+  std::set<uint32_t> ecc_addr_candidates;
+  bool ecc_addr_certain = false;
   std::vector<msm::LogEntry> log_seen;
 
   msm::ModelMemories memories() const {
