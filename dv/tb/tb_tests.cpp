@@ -810,7 +810,7 @@ void test_load_port(Env& env) {
   // illegal size and addresses beyond the tier
   if (env.load_write(first * 64, random_lines(1), {~0ull}, 5) != msm::reg::kSlvErr) env.error("size 5 write not SLVERR");
   if (env.load_read(first * 64, 1, back, 6, 2) != msm::reg::kSlvErr) env.error("WRAP read not SLVERR");
-  if (env.load_write((env.tier_lines - 1) * 64, random_lines(2), {~0ull, ~0ull}) != msm::reg::kDecErr) {
+  if (env.load_write(env.tier_lines * 64, random_lines(2), {~0ull, ~0ull}) != msm::reg::kDecErr) {
     env.error("write past the tier not DECERR");
   }
   if (env.load_read(env.tier_lines * 64, 1, back) != msm::reg::kDecErr) env.error("read past the tier not DECERR");
@@ -837,14 +837,16 @@ void test_load_port(Env& env) {
   finish(env);
 }
 
-// several load bursts of 1 to 256 beats outstanding on each channel at once;
-// bursts in flight together touch disjoint lines, so each result is defined
+// several load bursts of 1 to 64 beats outstanding on each channel at once,
+// none crossing 4 KB; bursts in flight together touch disjoint lines, so
+// each result is defined
 void test_load_bursts(Env& env) {
   start(env);
   Random& random = env.random();
   const uint32_t tail = env.tier_lines - 8;
   uint32_t next_line = random.below(64);
   auto region = [&](uint32_t beats) {
+    if (next_line % 64 + beats > 64) next_line = (next_line / 64 + 1) * 64;
     const uint32_t first = next_line;
     next_line += beats + random.below(4);
     if (next_line > tail) throw std::runtime_error("test construction: load regions past the tier");
@@ -873,8 +875,8 @@ void test_load_bursts(Env& env) {
     return burst;
   };
   auto lengths = [&](uint32_t count) {
-    std::vector<uint32_t> beats{256, 1};
-    while (beats.size() < count) beats.push_back(random.chance(0.5) ? random.range(2, 64) : random.range(65, 256));
+    std::vector<uint32_t> beats{64, 1};
+    while (beats.size() < count) beats.push_back(random.chance(0.5) ? random.range(2, 16) : random.range(17, 64));
     return beats;
   };
   struct Placed {
@@ -910,7 +912,7 @@ void test_load_bursts(Env& env) {
   }
   run(bursts, msm::reg::kOkay, "full-line load writes");
 
-  // reads of those lines beside writes of new lines, one running past the tier
+  // reads of those lines beside writes of new lines
   std::vector<Placed> second;
   bursts.clear();
   for (const auto& placed : first) bursts.push_back(read_burst(placed.line, placed.beats));
@@ -919,12 +921,19 @@ void test_load_bursts(Env& env) {
     bursts.push_back(write_burst(second.back().line, beats, false));
   }
   run(bursts, msm::reg::kOkay, "load reads beside writes");
+
+  // the tier ends on a 4 KB boundary, so a legal burst either ends at the
+  // last line or lies wholly beyond the tier
   bursts.clear();
-  bursts.push_back(write_burst(tail, 16, false));
+  bursts.push_back(write_burst(tail, 8, false));
+  run(bursts, msm::reg::kOkay, "load write up to the last line");
+  bursts.clear();
+  bursts.push_back(write_burst(env.tier_lines, 16, false));
   run(bursts, msm::reg::kDecErr, "load write past the tier");
   bursts.clear();
-  bursts.push_back(read_burst(tail, 16));
-  run(bursts, msm::reg::kOkay, "load read past the tier");
+  bursts.push_back(read_burst(tail, 8));
+  bursts.push_back(read_burst(env.tier_lines + 8, 16));
+  run(bursts, msm::reg::kOkay, "load reads up to and past the tier end");
 
   // partial strobes on written lines beside reads of other lines
   bursts.clear();
