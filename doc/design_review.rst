@@ -73,7 +73,9 @@ their make target. Runs marked planned do not exist yet.
        kept and are not logged.
      - Top-level ``memory_mode`` (row error responses, bitmap checked
        against the model) and ``error_log_drain`` (a full log, overflow
-       count).
+       count); ``ecc_uncorrectable`` (bitmap and ``tuser`` of bags reading a
+       double-bit error) and ``ecc_corrected`` (corrected reads counted in
+       ``ECC_CORR`` and ``ECC_ADDR``, nothing logged).
    * - 5
      - A table-list read fails on one descriptor, or a job names a table
        never written to the map. The vector length is unknown, so every
@@ -105,7 +107,9 @@ their make target. Runs marked planned do not exist yet.
        read and the queue.
      - ``onchip-test``: single-bit error, load read and load write of the
        same line 0 to 7 cycles apart, then a read that returns the written
-       data.
+       data. Top-level ``ecc_scrub_write``: the same race 0 to 15 cycles
+       apart with full and partial strobes, the stored line checked through
+       the macro backdoor, then rows over the written lines, none poisoned.
    * - 8
      - Queues that push and pop every cycle, the history ring and the merge
        directory are mapped onto single-port macros. The directory lookup,
@@ -125,7 +129,9 @@ their make target. Runs marked planned do not exist yet.
      - A whole-line write goes straight to the bank. Every other strobe
        pattern is a read-modify-write of the whole line.
      - ``onchip-test`` with full, word, byte and zero strobes; top-level
-       ``load_port`` and ``load_bursts``.
+       ``load_port`` and ``load_bursts``; top-level ``ecc_mixed_line``,
+       whose partial writes are checked code word by code word through the
+       macro backdoor.
    * - 10
      - With every row off-chip, the off-chip reducer's peak equals the
        buses' peak, so its wait fraction is one minus bus utilization. The
@@ -144,7 +150,10 @@ their make target. Runs marked planned do not exist yet.
        that is not fully overwritten with its raw data and check bits.
      - ``onchip-test``: single-bit error in word 0 and double-bit error in
        word 3, scrub, then a re-read that is still uncorrectable; partial
-       writes next to and into an uncorrectable word.
+       writes next to and into an uncorrectable word. Top-level
+       ``ecc_mixed_line``: the same line read by two bags with a scrub
+       between, both poisoned, and partial load writes that keep or repair
+       word 3.
    * - 12
      - Two tables share storage with different row lengths (BF16, ``D`` 64
        and 128, same base). The merge directory matches on address only, so

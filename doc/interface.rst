@@ -636,15 +636,21 @@ read, load read or the read of a read-modify-write) checks all eight words.
 A correctable error is corrected in the data returned, the read is counted in
 ``ECC_CORR``, the line is recorded in ``ECC_ADDR``, and the corrected line is
 written back through the scrub queue. A line read again before its scrub is
-written is corrected and counted again. A load-port write to a line cancels
-every scrub of that line, queued or in flight.
+written is corrected and counted again. The scrub queue is small, and a scrub
+that finds it full is dropped, so the line keeps its error until a later read
+corrects it and queues a new scrub. The first read of a line after an error
+appears is therefore always corrected and counted, and each later read counts
+only if it comes before a scrub of the line has been written. A load-port write
+to a line cancels every scrub of that line, queued or in flight.
 
 An uncorrectable error on a row read poisons the row's bag (``ecc_uncorr``).
 Every uncorrectable read is counted in ``ECC_UNCORR``. A scrub or
 read-modify-write writes back any word that was uncorrectable and is not
 fully overwritten with its raw stored data and check bits, so the word stays
 detectably bad. Only a write of all eight bytes of the
-word repairs it.
+word repairs it. In a partial write the strobed bytes of such a word are
+discarded, while the other words of the line take their strobed bytes and a
+fresh code as usual, a correctable word in its corrected form.
 
 SRAM contents are unknown after power-up, so software must initialize every
 line it uses with a full-line write before any row read of it.
@@ -1196,6 +1202,13 @@ Concurrent requests
        overwrite rows that a queued or running job reads
    * - load write and load read of the same line
      - order free unless the read is issued after the write response
+   * - reads of a line with a correctable error and its scrub
+     - the first read is corrected and counted; a later read is counted
+       again when it comes before the scrub is written or after a dropped
+       scrub, order free, so ``ECC_CORR`` grows by one to the number of
+       reads
+   * - reads of several lines with correctable errors close together
+     - ``ECC_ADDR`` ends with one of those lines, order free
    * - a row duplicated within a bag or across bags in flight
      - result identical to separate reads; merges are invisible
    * - error log full
