@@ -1203,10 +1203,9 @@ Concurrent requests
    * - load write and load read of the same line
      - order free unless the read is issued after the write response
    * - reads of a line with a correctable error and its scrub
-     - the first read is corrected and counted; a later read is counted
-       again when it comes before the scrub is written or after a dropped
-       scrub, order free, so ``ECC_CORR`` grows by one to the number of
-       reads
+     - the first read is corrected and counted. A later read counts again
+       if it comes before the scrub is written or after a dropped scrub, so
+       ``ECC_CORR`` grows by one up to the number of reads, order free
    * - reads of several lines with correctable errors close together
      - ``ECC_ADDR`` ends with one of those lines, order free
    * - a row duplicated within a bag or across bags in flight
