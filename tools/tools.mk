@@ -53,7 +53,8 @@ synth-unit:
 # simulation; the same C++ harness and model as the Verilator build
 POPPY_DIR   := $(BUILD)/poppy
 POPPY_TB    := $(POPPY_DIR)/obj/tb
-POPPY_TESTS ?= registers bf16_26_tables random_mix duplicate_rows row_errors reset_mid_traffic memory_mode
+POPPY_TESTS ?= registers bf16_26_tables random_mix duplicate_rows row_errors reset_mid_traffic memory_mode \
+			   ecc_uncorrectable ecc_mixed_line
 
 .PHONY: test-sim test-sim-all
 
