@@ -608,8 +608,9 @@ On-chip tier load port
 
 The load port reads and writes the on-chip tier. Byte address ``a`` maps to
 tier line ``a / 64``, and beat ``k`` of a burst addresses
-``(addr & ~63) + 64k``. Only INCR bursts of 64-byte beats are supported,
-with 1 to 256 beats.
+``(addr & ~63) + 64k``. Only INCR bursts of 64-byte beats are supported.
+As AXI requires, a burst must not cross a 4 KB boundary, so it has 1 to 64
+beats. The response to a burst that crosses 4 KB is not defined.
 
 A beat whose 64 strobes are all high replaces the line. Any other strobe
 pattern is a read-modify-write of the whole line, in which bytes with strobe
