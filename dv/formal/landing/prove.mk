@@ -1,0 +1,31 @@
+# landing buffer and miss merge, at 32 lines and 8 slots
+PROVE_TASKS += landing.slot landing.ring landing.order landing.land landing.drain landing.cover
+
+# A planted fault in a copy of the tree must make a landing proof fail: the slot is
+# handed to the reader without its landing check.
+LANDING_FAULT_FILE  := rtl/msm_landing_read.sv
+LANDING_FAULT_LINE  := 147
+LANDING_FAULT_OLD   := head_valid_r \&\& i_check_landed \&\& (
+LANDING_FAULT_NEW   := head_valid_r \&\& (
+LANDING_FAULT_TASKS := landing.land
+LANDING_FAULT_TREE  := $(abspath $(PROVE_BUILD))/fault/tree
+
+.PHONY: prove-landing-fault
+
+prove-landing-fault:
+	rm -rf $(LANDING_FAULT_TREE) && mkdir -p $(LANDING_FAULT_TREE)
+	cp -r rtl dv sw scripts tools syn Makefile $(LANDING_FAULT_TREE)/
+	sed -i '$(LANDING_FAULT_LINE)s/$(LANDING_FAULT_OLD)/$(LANDING_FAULT_NEW)/' \
+	  $(LANDING_FAULT_TREE)/$(LANDING_FAULT_FILE)
+	! cmp -s $(LANDING_FAULT_FILE) $(LANDING_FAULT_TREE)/$(LANDING_FAULT_FILE)
+	@if $(MAKE) --no-print-directory -C $(LANDING_FAULT_TREE) prove \
+	      PROVE_TASKS="$(LANDING_FAULT_TASKS)" JOBS=$(JOBS); then \
+	   echo "FAIL prove-landing-fault: the proofs pass with the fault"; exit 1; \
+	 fi; \
+	 for task in $(LANDING_FAULT_TASKS); do \
+	   status=$(LANDING_FAULT_TREE)/build/prove/$$task/status; \
+	   if grep -qE '^(FAIL|UNKNOWN)' $$status 2>/dev/null; then \
+	     echo "PASS prove-landing-fault: $$task $$(cat $$status)"; exit 0; \
+	   fi; \
+	 done; \
+	 echo "FAIL prove-landing-fault: no task failed on a property"; exit 1
