@@ -4,7 +4,7 @@ LANDING_BUILD  ?= $(BUILD)/landing
 LANDING_SEEDS  ?= 1 2 3
 LANDING_SIZES  := 16384 65536
 LANDING_RTL    := rtl/msm_pkg.sv $(wildcard rtl/common/*.sv) $(wildcard rtl/macros/*.sv) \
-                  $(wildcard rtl/msm_landing*.sv)
+                  $(wildcard rtl/msm_landing*.sv) dv/formal/landing/msm_landing_check.sv
 LANDING_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl \
                   --x-assign unique --x-initial unique -O2
 

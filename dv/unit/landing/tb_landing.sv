@@ -90,6 +90,47 @@ module tb_landing;
       .o_idle      (idle)
   );
 
+  // the proof's properties, checked on every run
+  msm_landing_check #(
+      .LINES(LINES),
+      .SLOTS(SLOTS)
+  ) u_check (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_issue      (iss_valid && iss_ready),
+      .i_issue_lines(iss.lines),
+      .i_issue_tag  (iss.meta.ord),
+      .i_alloc_valid(dut.alloc_valid),
+      .i_alloc_slot (dut.alloc_slot),
+      .i_alloc_base (dut.alloc_base),
+      .i_alloc_lines(dut.alloc_lines),
+      .i_row_line   (dut.u_issue.s2_row_r.line),
+      .i_row_lines  (dut.u_issue.s2_row_r.lines),
+      .i_merge_valid(dut.merge_valid),
+      .i_merge_slot (dut.merge_slot),
+      .i_push_valid (dut.queue_valid),
+      .i_push_slot  (dut.queue_slot),
+      .i_push_base  (dut.queue_base),
+      .i_push_lines (dut.queue_lines),
+      .i_free_valid (dut.free_valid),
+      .i_free_slot  (dut.u_slots.free_ptr_r),
+      .i_take_valid (dut.u_read.head_take),
+      .i_take_slot  (dut.u_read.head_entry_r.slot),
+      .i_bank_write (dut.wr_valid & ~dut.rd_en),
+      .i_write_word (dut.wr_word),
+      .i_bank_read  (dut.rd_en),
+      .i_read_word  (dut.rd_word),
+      .i_read_slot  (dut.u_read.row_slot_r),
+      .i_done_valid (dut.done_valid),
+      .i_done_slot  (dut.done_slot),
+      .i_rb_take    (rb_valid && rb_ready),
+      .i_rb_tag     (rb.meta.ord),
+      .i_rb_beat    (rb.beat),
+      .i_rb_last    (rb.beat_last),
+      .i_cred       (cred),
+      .i_quiet      (1'b0)
+  );
+
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
