@@ -460,27 +460,35 @@ module msm_landing_formal
   assign span = u_dut.u_slots.used_r == '0 ? '0
               : u_dut.u_issue.alloc_line_r - position_r[u_check.free_seq_r];
 
+  // Distances are taken back from the next allocation, so that a free changes none of
+  // them and an allocation moves all of them alike.
   always_comb begin
     ok_ring_chain = span <= (RING_W + 1)'(LINES);
     ok_ring_order = 1'b1;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      automatic logic [RING_W:0] offset = position_r[slot] - position_r[u_check.free_seq_r];
+      automatic logic [RING_W:0] back = u_dut.u_issue.alloc_line_r - position_r[slot];
+      automatic logic [SLOT_W-1:0] age = SLOT_W'(slot) - u_check.free_seq_r;
       if (u_check.live_r[slot]) begin
         if (RING_W'(position_r[slot]) != u_check.base_r[slot]
             || (SLOT_W'(slot) != newest
-                && position_r[SLOT_W'(slot)+1'b1]
-                   != position_r[slot] + (RING_W + 1)'(u_check.lines_r[slot]))) begin
+                && u_dut.u_issue.alloc_line_r - position_r[SLOT_W'(slot)+1'b1]
+                   != back - (RING_W + 1)'(u_check.lines_r[slot]))
+            || (SLOT_W'(slot) == newest && back != (RING_W + 1)'(u_check.lines_r[slot]))) begin
           ok_ring_chain = 1'b0;
         end
-        if ({1'b0, offset} + (RING_W + 2)'(u_check.lines_r[slot]) > {1'b0, span}) begin
+        if (back < (RING_W + 1)'(u_check.lines_r[slot]) || back > span) begin
           ok_ring_order = 1'b0;
         end
+        // an older slot ends before a younger one starts
+        for (int other = 0; other < SLOTS; other++) begin
+          automatic logic [RING_W:0] other_back = u_dut.u_issue.alloc_line_r - position_r[other];
+          automatic logic [SLOT_W-1:0] other_age = SLOT_W'(other) - u_check.free_seq_r;
+          if (u_check.live_r[other] && age < other_age
+              && {1'b0, other_back} + (RING_W + 2)'(u_check.lines_r[slot]) > {1'b0, back}) begin
+            ok_ring_order = 1'b0;
+          end
+        end
       end
-    end
-    if (u_dut.u_slots.used_r != '0
-        && u_dut.u_issue.alloc_line_r
-           != position_r[newest] + (RING_W + 1)'(u_check.lines_r[newest])) begin
-      ok_ring_chain = 1'b0;
     end
     ok_ring_credit = u_check.lines_out_r
         == (RING_W + 2)'(span)
@@ -948,47 +956,81 @@ module msm_landing_formal
             && u_check.readers_out_r == '0);
   end
 
-  // property groups, each with the helper invariants it rests on
-  logic group_slot_ok;
-  logic group_ring_ok;
-  logic group_order_ok;
-  logic group_land_ok;
-  logic group_drain_ok;
+  // Each property is proved assuming the properties it rests on held in all earlier
+  // cycles, which is sound by induction over time: the first cycle in which any of them
+  // fails would contradict its own proof. A task drops the assumptions it does not need.
+  localparam int HELD = 29;
 
-  assign group_slot_ok = u_check.ok_alloc_slot && u_check.ok_free && u_check.ok_push
-      && u_check.ok_waiters && u_check.ok_done && ok_slot_ring && ok_slot_state && ok_slot_table
-      && ok_slot_issue;
-  assign group_ring_ok = u_check.ok_alloc_lines && u_check.ok_credits && ok_ring_chain
-      && ok_ring_order && ok_ring_credit;
-  assign group_order_ok = u_check.ok_order && ok_order_rows && ok_order_walk && ok_order_refs;
-  assign group_land_ok = u_check.ok_take && u_check.ok_read && u_check.ok_write
-      && ok_land_queue == '1 && ok_land_request && ok_land_lines && ok_land_reader;
-  assign group_drain_ok = u_check.ok_drain && ok_drain_bound && ok_drain_step && ok_drain_done;
+  logic [HELD-1:0] held_ok;
+  logic [HELD-1:0] held_r;
 
-  // Each group is proved assuming every group held in all earlier cycles, which is sound
-  // by induction over time: the first cycle in which any group fails would contradict
-  // the proof of that group.
-  logic slot_held_r;
-  logic ring_held_r;
-  logic order_held_r;
-  logic land_held_r;
-  logic drain_held_r;
+  assign held_ok = {
+      u_check.ok_alloc_slot,
+      u_check.ok_alloc_lines,
+      u_check.ok_free,
+      u_check.ok_push,
+      u_check.ok_waiters,
+      u_check.ok_done,
+      u_check.ok_take,
+      u_check.ok_read,
+      u_check.ok_write,
+      u_check.ok_order,
+      u_check.ok_credits,
+      u_check.ok_drain,
+      ok_slot_ring,
+      ok_slot_state,
+      ok_slot_table,
+      ok_slot_issue,
+      ok_ring_chain,
+      ok_ring_order,
+      ok_ring_credit,
+      ok_order_rows,
+      ok_order_walk,
+      ok_order_refs,
+      ok_land_queue == '1,
+      ok_land_request,
+      ok_land_lines,
+      ok_land_reader,
+      ok_drain_bound,
+      ok_drain_step,
+      ok_drain_done
+  };
 
   always_ff @(posedge i_clk) begin
-    slot_held_r  <= !i_rst_n || group_slot_ok;
-    ring_held_r  <= !i_rst_n || group_ring_ok;
-    order_held_r <= !i_rst_n || group_order_ok;
-    land_held_r  <= !i_rst_n || group_land_ok;
-    drain_held_r <= !i_rst_n || group_drain_ok;
+    held_r <= {HELD{!i_rst_n}} | held_ok;
   end
 
   always_comb begin
     if (!init_r) begin
-      g_slot_held : assume (slot_held_r);
-      g_ring_held : assume (ring_held_r);
-      g_order_held : assume (order_held_r);
-      g_land_held : assume (land_held_r);
-      g_drain_held : assume (drain_held_r);
+      held_alloc_slot : assume (held_r[28]);
+      held_alloc_lines : assume (held_r[27]);
+      held_free : assume (held_r[26]);
+      held_push : assume (held_r[25]);
+      held_waiters : assume (held_r[24]);
+      held_done : assume (held_r[23]);
+      held_take : assume (held_r[22]);
+      held_read : assume (held_r[21]);
+      held_write : assume (held_r[20]);
+      held_order : assume (held_r[19]);
+      held_credits : assume (held_r[18]);
+      held_drain : assume (held_r[17]);
+      held_slot_ring : assume (held_r[16]);
+      held_slot_state : assume (held_r[15]);
+      held_slot_table : assume (held_r[14]);
+      held_slot_issue : assume (held_r[13]);
+      held_ring_chain : assume (held_r[12]);
+      held_ring_order : assume (held_r[11]);
+      held_ring_credit : assume (held_r[10]);
+      held_order_rows : assume (held_r[9]);
+      held_order_walk : assume (held_r[8]);
+      held_order_refs : assume (held_r[7]);
+      held_land_queue : assume (held_r[6]);
+      held_land_request : assume (held_r[5]);
+      held_land_lines : assume (held_r[4]);
+      held_land_reader : assume (held_r[3]);
+      held_drain_bound : assume (held_r[2]);
+      held_drain_step : assume (held_r[1]);
+      held_drain_done : assume (held_r[0]);
     end
   end
 

@@ -1,13 +1,14 @@
 # landing buffer and miss merge, at 32 lines and 8 slots
-PROVE_TASKS += landing.slot landing.ring landing.order landing.land landing.drain landing.cover
+PROVE_TASKS += landing.slot landing.ring landing.credit landing.apart landing.order landing.write \
+               landing.land landing.drain landing.bmc landing.cover
 
-# A planted fault in a copy of the tree must make a landing proof fail: the slot is
-# handed to the reader without its landing check.
-LANDING_FAULT_FILE  := rtl/msm_landing_read.sv
-LANDING_FAULT_LINE  := 147
-LANDING_FAULT_OLD   := head_valid_r \&\& i_check_landed \&\& (
-LANDING_FAULT_NEW   := head_valid_r \&\& (
-LANDING_FAULT_TASKS := landing.land
+# A planted fault in a copy of the tree must make a landing proof fail: a ninth waiter
+# may join a slot found through the directory.
+LANDING_FAULT_FILE  := rtl/msm_landing_issue.sv
+LANDING_FAULT_LINE  := 196
+LANDING_FAULT_OLD   := i_candidate_waiters\[1\] < WAITER_W
+LANDING_FAULT_NEW   := i_candidate_waiters[1] <= WAITER_W
+LANDING_FAULT_TASKS := landing.slot landing.bmc
 LANDING_FAULT_TREE  := $(abspath $(PROVE_BUILD))/fault/tree
 
 .PHONY: prove-landing-fault
