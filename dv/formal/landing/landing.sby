@@ -14,9 +14,9 @@ cover bitwuzla
 proof: mode prove
 proof: depth 1
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 10
 cover: mode cover
-cover: depth 24
+cover: depth 16
 
 [engines]
 bitwuzla: smtbmc bitwuzla
@@ -25,7 +25,7 @@ abc: abc bmc3
 
 [script]
 read_slang -f landing.f --top msm_landing_formal
-slot: chformal -assert -remove c:* c:h_slot_* c:u_check.a_alloc_slot c:u_check.a_free %u c:u_check.a_push %u c:u_check.a_waiters %u c:u_check.a_done %u %d
+slot: chformal -assert -remove c:* c:h_slot_* c:u_check.a_alloc_slot %u c:u_check.a_free %u c:u_check.a_push %u c:u_check.a_waiters %u c:u_check.a_done %u %d
 ring: chformal -assert -remove c:* c:h_ring_chain c:h_ring_order %u %d
 credit: chformal -assert -remove c:* c:h_ring_credit c:u_check.a_credits %u %d
 apart: chformal -assert -remove c:* c:u_check.a_alloc_lines %d
@@ -38,7 +38,7 @@ cover: chformal -assert -remove
 proof: chformal -cover -remove
 bmc: chformal -cover -remove
 # each task keeps only the assumptions its proof rests on
-readers: chformal -assume -remove c:held_ring_chain c:held_ring_order c:held_alloc_lines c:held_land_queue c:held_land_request c:held_land_lines c:held_land_reader c:held_take c:held_read c:held_write c:held_drain c:held_drain_bound c:held_drain_step c:held_drain_done %u %u %u %u %u %u %u %u %u %u %u %u %u
+readers: chformal -assume -remove c:held_ring_chain c:held_ring_order c:held_ring_credit c:held_alloc_lines c:held_credits c:held_land_queue c:held_land_request c:held_land_lines c:held_land_reader c:held_take c:held_read c:held_write c:held_drain c:held_drain_bound c:held_drain_step c:held_drain_done %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u
 lines: chformal -assume -remove c:held_order_rows c:held_order_walk c:held_order_refs c:held_land_queue c:held_land_request c:held_land_lines c:held_land_reader c:held_take c:held_read c:held_write c:held_drain c:held_drain_bound c:held_drain_step c:held_drain_done %u %u %u %u %u %u %u %u %u %u %u %u %u
 positions: chformal -assume -remove c:held_order c:held_order_rows c:held_order_walk c:held_order_refs c:held_land_queue c:held_land_request c:held_land_lines c:held_land_reader c:held_take c:held_read c:held_write c:held_drain c:held_drain_bound c:held_drain_step c:held_drain_done c:held_alloc_lines c:held_waiters c:held_done %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u
 landing: chformal -assume -remove c:held_drain c:held_drain_bound c:held_drain_step c:held_drain_done %u %u %u

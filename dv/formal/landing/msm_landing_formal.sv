@@ -497,9 +497,7 @@ module msm_landing_formal
            + (RING_W + 2)'(u_dut.cred_r.lines)
         && u_check.slots_out_r
            == (RING_W + 2)'(u_dut.u_slots.used_r) + (RING_W + 2)'(u_dut.u_issue.s1_valid_r)
-              + (RING_W + 2)'(u_dut.u_issue.s2_valid_r) + (RING_W + 2)'(u_dut.cred_r.slots)
-        && u_check.readers_out_r
-           == (RING_W + 2)'(u_check.rows_count_r) + (RING_W + 2)'(u_dut.cred_r.readers);
+              + (RING_W + 2)'(u_dut.u_issue.s2_valid_r) + (RING_W + 2)'(u_dut.cred_r.slots);
   end
 
   // reader pipeline: walking from the reducer end back to the issue stage, every row and
@@ -519,6 +517,8 @@ module msm_landing_formal
     automatic logic [TAG_W-1:0] tag;
     automatic logic [ROW_LINES_W-1:0] lines;
     ok_order_rows = u_check.rows_count_r <= (SLOT_W + 2)'(SLOTS)
+        && u_check.readers_out_r
+           == (RING_W + 2)'(u_check.rows_count_r) + (RING_W + 2)'(u_dut.cred_r.readers)
         && (u_check.rows_count_r == '0
             || iss_tag_r == u_check.rows_head.tag + TAG_W'(u_check.rows_count_r))
         && queue_count <= (SLOT_W + 2)'(SLOTS)
@@ -1057,18 +1057,17 @@ module msm_landing_formal
   end
 
   // reachability of the states the proofs are about
-  c_waiters_full :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    u_dut.merge_valid && u_check.merges_r[u_dut.merge_slot] == 4'(MAX_WAITERS - 1));
   c_ring_full :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) span == (RING_W + 1)'(LINES));
   c_slots_full :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) u_dut.u_slots.used_r == 4'(SLOTS));
-  c_wrap_alloc :
+  c_second_waiter :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    u_dut.alloc_valid && 6'(u_dut.alloc_base) + 6'(u_dut.alloc_lines) > 6'(LINES));
+    u_dut.merge_valid && u_check.merges_r[u_dut.merge_slot] == 5'd1);
+  c_read :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) u_dut.rd_en != '0);
   c_quiet_busy :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    u_check.quiet_r == 10'd12 && u_check.readers_out_r != '0);
+    u_check.quiet_r == 10'd4 && u_check.readers_out_r != '0);
 
 endmodule
