@@ -1,5 +1,5 @@
 [tasks]
-slot proof bitwuzla readers
+slot proof bitwuzla slots
 ring proof yices positions
 credit proof yices lines
 apart proof yices lines
@@ -25,19 +25,20 @@ abc: abc bmc3
 
 [script]
 read_slang -f landing.f --top msm_landing_formal
-slot: chformal -assert -remove c:* c:h_slot_* c:u_check.a_alloc_slot %u c:u_check.a_free %u c:u_check.a_push %u c:u_check.a_waiters %u c:u_check.a_done %u %d
+slot: chformal -assert -remove c:* c:h_slot_* c:p_alloc_slot %u c:p_free %u c:p_push %u c:p_waiters %u c:p_done %u %d
 ring: chformal -assert -remove c:* c:h_ring_chain c:h_ring_order %u %d
-credit: chformal -assert -remove c:* c:h_ring_credit c:u_check.a_credits %u %d
-apart: chformal -assert -remove c:* c:u_check.a_alloc_lines %d
-order: chformal -assert -remove c:* c:h_order_* c:u_check.a_order %u %d
-write: chformal -assert -remove c:* c:h_land_queue c:h_land_request %u c:h_land_lines %u c:u_check.a_write %u %d
-land: chformal -assert -remove c:* c:h_land_reader c:u_check.a_take %u c:u_check.a_read %u %d
-drain: chformal -assert -remove c:* c:h_drain_* c:u_check.a_drain %u %d
+credit: chformal -assert -remove c:* c:h_ring_credit c:p_credits %u %d
+apart: chformal -assert -remove c:* c:p_alloc_lines %d
+order: chformal -assert -remove c:* c:h_order_* c:p_order %u %d
+write: chformal -assert -remove c:* c:h_land_queue c:h_land_request %u c:h_land_lines %u c:p_write %u %d
+land: chformal -assert -remove c:* c:h_land_reader c:p_take %u c:p_read %u %d
+drain: chformal -assert -remove c:* c:h_drain_* c:p_drain %u %d
 bmc: chformal -assert -remove c:h_*
 cover: chformal -assert -remove
 proof: chformal -cover -remove
 bmc: chformal -cover -remove
 # each task keeps only the assumptions its proof rests on
+slots: chformal -assume -remove c:held_ring_chain c:held_ring_order c:held_alloc_lines c:held_land_queue c:held_land_request c:held_land_lines c:held_land_reader c:held_take c:held_read c:held_write c:held_drain c:held_drain_bound c:held_drain_step c:held_drain_done %u %u %u %u %u %u %u %u %u %u %u %u %u
 readers: chformal -assume -remove c:held_ring_chain c:held_ring_order c:held_ring_credit c:held_alloc_lines c:held_credits c:held_land_queue c:held_land_request c:held_land_lines c:held_land_reader c:held_take c:held_read c:held_write c:held_drain c:held_drain_bound c:held_drain_step c:held_drain_done %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u
 lines: chformal -assume -remove c:held_order_rows c:held_order_walk c:held_order_refs c:held_land_queue c:held_land_request c:held_land_lines c:held_land_reader c:held_take c:held_read c:held_write c:held_drain c:held_drain_bound c:held_drain_step c:held_drain_done %u %u %u %u %u %u %u %u %u %u %u %u %u
 positions: chformal -assume -remove c:held_order c:held_order_rows c:held_order_walk c:held_order_refs c:held_land_queue c:held_land_request c:held_land_lines c:held_land_reader c:held_take c:held_read c:held_write c:held_drain c:held_drain_bound c:held_drain_step c:held_drain_done c:held_alloc_lines c:held_waiters c:held_done %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u

@@ -1034,6 +1034,26 @@ module msm_landing_formal
     end
   end
 
+  // The checker's properties are asserted again here in the same cycle as the helpers,
+  // because a clocked assertion checks the value of the cycle before, which the held
+  // assumptions of other properties already cover.
+  always_comb begin
+    if (i_rst_n) begin
+      p_alloc_slot : assert (u_check.ok_alloc_slot);
+      p_alloc_lines : assert (u_check.ok_alloc_lines);
+      p_free : assert (u_check.ok_free);
+      p_push : assert (u_check.ok_push);
+      p_waiters : assert (u_check.ok_waiters);
+      p_done : assert (u_check.ok_done);
+      p_take : assert (u_check.ok_take);
+      p_read : assert (u_check.ok_read);
+      p_write : assert (u_check.ok_write);
+      p_order : assert (u_check.ok_order);
+      p_credits : assert (u_check.ok_credits);
+      p_drain : assert (u_check.ok_drain);
+    end
+  end
+
   always_comb begin
     if (i_rst_n) begin
       h_slot_ring : assert (ok_slot_ring);

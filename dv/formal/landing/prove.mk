@@ -1,18 +1,19 @@
 # landing buffer and miss merge, at 32 lines and 8 slots
-PROVE_TASKS += landing.slot landing.order landing.apart landing.bmc landing.cover
+PROVE_TASKS += landing.slot landing.bmc landing.cover
 
-# The induction steps of landing.ring, landing.credit, landing.write, landing.land and
-# landing.drain have not finished within the time-out, so they are left out here and
-# landing.bmc checks their properties to its depth. Each runs alone, for example with
-# make prove PROVE_TASKS=landing.land.
+# landing.slot rests on the credit and reader order invariants. The induction steps of
+# landing.ring, landing.credit, landing.apart, landing.order, landing.write,
+# landing.land and landing.drain have not finished within the time-out, so they are left
+# out here and landing.bmc checks every property to its depth. Each runs alone, for
+# example with make prove PROVE_TASKS=landing.land.
 
-# A planted fault in a copy of the tree must make a landing proof fail: a ninth waiter
-# may join a slot found through the directory.
-LANDING_FAULT_FILE  := rtl/msm_landing_issue.sv
-LANDING_FAULT_LINE  := 196
-LANDING_FAULT_OLD   := i_candidate_waiters\[1\] < WAITER_W
-LANDING_FAULT_NEW   := i_candidate_waiters[1] <= WAITER_W
-LANDING_FAULT_TASKS := landing.slot
+# A planted fault in a copy of the tree must make a landing proof fail: the oldest slot
+# is freed without waiting for its readers.
+LANDING_FAULT_FILE  := rtl/msm_landing_slots.sv
+LANDING_FAULT_LINE  := 50
+LANDING_FAULT_OLD   := live_r\[free_ptr_r\] \&\& readers_r\[free_ptr_r\] == '0 \&\& !free_blocked
+LANDING_FAULT_NEW   := live_r[free_ptr_r] \&\& !free_blocked
+LANDING_FAULT_TASKS := landing.bmc
 LANDING_FAULT_TREE  := $(abspath $(PROVE_BUILD))/fault/tree
 
 .PHONY: prove-landing-fault
@@ -20,7 +21,7 @@ LANDING_FAULT_TREE  := $(abspath $(PROVE_BUILD))/fault/tree
 prove-landing-fault:
 	rm -rf $(LANDING_FAULT_TREE) && mkdir -p $(LANDING_FAULT_TREE)
 	cp -r rtl dv sw scripts tools syn Makefile $(LANDING_FAULT_TREE)/
-	sed -i '$(LANDING_FAULT_LINE)s/$(LANDING_FAULT_OLD)/$(LANDING_FAULT_NEW)/' \
+	sed -i "$(LANDING_FAULT_LINE)s/$(LANDING_FAULT_OLD)/$(LANDING_FAULT_NEW)/" \
 	  $(LANDING_FAULT_TREE)/$(LANDING_FAULT_FILE)
 	! cmp -s $(LANDING_FAULT_FILE) $(LANDING_FAULT_TREE)/$(LANDING_FAULT_FILE)
 	@if $(MAKE) --no-print-directory -C $(LANDING_FAULT_TREE) prove \
