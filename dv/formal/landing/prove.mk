@@ -1,11 +1,11 @@
 # landing buffer and miss merge, at 32 lines and 8 slots
-PROVE_TASKS += landing.slot landing.bmc landing.cover
+PROVE_TASKS += landing.slot landing.order landing.bmc landing.cover
 
-# landing.slot rests on the credit and reader order invariants. The induction steps of
-# landing.ring, landing.credit, landing.apart, landing.order, landing.write,
-# landing.land and landing.drain have not finished within the time-out, so they are left
-# out here and landing.bmc checks every property to its depth. Each runs alone, for
-# example with make prove PROVE_TASKS=landing.land.
+# landing.slot and landing.order rest on each other and on the credit invariants of
+# landing.credit. The induction steps of landing.ring, landing.credit, landing.apart,
+# landing.write, landing.land and landing.drain have not finished within the time-out,
+# so they are left out here and landing.bmc checks every property to its depth. Each
+# runs alone, for example with make prove PROVE_TASKS=landing.land.
 
 # A planted fault in a copy of the tree must make a landing proof fail: the oldest slot
 # is freed without waiting for its readers.
