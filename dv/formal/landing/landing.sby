@@ -1,7 +1,7 @@
 [tasks]
 slot proof bitwuzla slots
 ring proof yices positions
-credit proof yices lines
+credit proof yices credits
 apart proof yices lines
 order proof bitwuzla readers
 write proof yices landing
@@ -40,6 +40,7 @@ bmc: chformal -cover -remove
 # each task keeps only the assumptions its proof rests on
 slots: chformal -assume -remove c:held_ring_chain c:held_ring_order c:held_alloc_lines c:held_land_queue c:held_land_request c:held_land_lines c:held_land_reader c:held_take c:held_read c:held_write c:held_drain c:held_drain_bound c:held_drain_step c:held_drain_done %u %u %u %u %u %u %u %u %u %u %u %u %u
 readers: chformal -assume -remove c:held_ring_chain c:held_ring_order c:held_ring_credit c:held_alloc_lines c:held_credits c:held_land_queue c:held_land_request c:held_land_lines c:held_land_reader c:held_take c:held_read c:held_write c:held_drain c:held_drain_bound c:held_drain_step c:held_drain_done %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u
+credits: chformal -assume -remove c:held_order_walk c:held_order_refs c:held_land_queue c:held_land_request c:held_land_lines c:held_land_reader c:held_take c:held_read c:held_write c:held_drain c:held_drain_bound c:held_drain_step c:held_drain_done %u %u %u %u %u %u %u %u %u %u %u %u
 lines: chformal -assume -remove c:held_order_rows c:held_order_walk c:held_order_refs c:held_land_queue c:held_land_request c:held_land_lines c:held_land_reader c:held_take c:held_read c:held_write c:held_drain c:held_drain_bound c:held_drain_step c:held_drain_done %u %u %u %u %u %u %u %u %u %u %u %u %u
 positions: chformal -assume -remove c:held_order c:held_order_rows c:held_order_walk c:held_order_refs c:held_land_queue c:held_land_request c:held_land_lines c:held_land_reader c:held_take c:held_read c:held_write c:held_drain c:held_drain_bound c:held_drain_step c:held_drain_done c:held_alloc_lines c:held_waiters c:held_done %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u
 landing: chformal -assume -remove c:held_drain c:held_drain_bound c:held_drain_step c:held_drain_done %u %u %u
