@@ -1,7 +1,7 @@
 [tasks]
 slot proof bitwuzla slots
 ring proof yices positions
-credit proof yices credits
+credit proof bitwuzla credits
 apart proof yices lines
 order proof bitwuzla readers
 write proof yices landing

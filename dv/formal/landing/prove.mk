@@ -1,8 +1,8 @@
 # landing buffer and miss merge, at 32 lines and 8 slots
-PROVE_TASKS += landing.slot landing.order landing.bmc landing.cover
+PROVE_TASKS += landing.slot landing.order landing.credit landing.bmc landing.cover
 
-# landing.slot and landing.order rest on each other and on the credit invariants of
-# landing.credit. The induction steps of landing.ring, landing.credit, landing.apart,
+# landing.slot, landing.order and landing.credit rest on each other and on the ring
+# invariants of landing.ring. The induction steps of landing.ring, landing.apart,
 # landing.write, landing.land and landing.drain have not finished within the time-out,
 # so they are left out here and landing.bmc checks every property to its depth. Each
 # runs alone, for example with make prove PROVE_TASKS=landing.land.
