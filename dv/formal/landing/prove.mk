@@ -16,7 +16,14 @@ LANDING_FAULT_NEW   := live_r[free_ptr_r] \&\& !free_blocked
 LANDING_FAULT_TASKS := landing.bmc
 LANDING_FAULT_TREE  := $(abspath $(PROVE_BUILD))/fault/tree
 
-.PHONY: prove-landing-fault
+PROVE_LANDING_SOURCES := $(wildcard rtl/msm_landing*.sv) rtl/common/msm_fifo.sv rtl/common/msm_ram_sp.sv \
+                         rtl/common/msm_ram_1r1w.sv $(wildcard $(PROVE_DIR)/landing/*)
+
+.PHONY: prove-landing prove-landing-fault
+
+prove-landing: $(PROVE_LANDING_SOURCES)
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) prove \
+	  PROVE_TASKS="landing.slot landing.order landing.credit landing.bmc landing.cover"
 
 prove-landing-fault:
 	rm -rf $(LANDING_FAULT_TREE) && mkdir -p $(LANDING_FAULT_TREE)
