@@ -55,7 +55,7 @@ POPPY_DIR   := $(BUILD)/poppy
 POPPY_TB    := $(POPPY_DIR)/obj/tb
 POPPY_TESTS ?= registers bf16_26_tables random_mix duplicate_rows row_errors reset_mid_traffic memory_mode
 
-.PHONY: test-sim test-sim-all
+.PHONY: test-sim test-sim-all test-sim-kill
 
 $(POPPY_TB): $(DV_MODEL_SRC) $(DV_TB_SRC) $(DV_HEADERS) $(shell cat $(RTL_F) $(MACROS_F) 2>/dev/null)
 	mkdir -p $(POPPY_DIR)
@@ -80,3 +80,17 @@ test-sim-all: $(POPPY_TB)
 	  '$(POPPY_TB) +test={} +seed=1 +verilator+rand+reset+2 > $(POPPY_DIR)/all/{}.log 2>&1; \
 	   grep -h -E "^(PASS|FAIL) " $(POPPY_DIR)/all/{}.log'
 	$(DV_DIR)/tb/summary.sh $(POPPY_DIR)/all $(DV_DIR)/tests/known_failures.txt
+
+# the same tests one after another, SIM_FIRST first, stopping at the first
+# failure not listed as known: the mutant runner's check, where one failing
+# test is a kill and the rest need not run
+SIM_FIRST ?=
+
+test-sim-kill: $(POPPY_TB)
+	mkdir -p $(POPPY_DIR)/kill
+	rm -f $(POPPY_DIR)/kill/*.log
+	for test in $(SIM_FIRST) $$($(POPPY_TB) --list | grep -v '^perf_' | grep -vx '$(SIM_FIRST)'); do \
+	  $(POPPY_TB) +test=$$test +seed=1 +verilator+rand+reset+2 > $(POPPY_DIR)/kill/$$test.log 2>&1; \
+	  $(DV_DIR)/tb/summary.sh $(POPPY_DIR)/kill $(DV_DIR)/tests/known_failures.txt > $(POPPY_DIR)/kill/summary.txt || \
+	    { cat $(POPPY_DIR)/kill/summary.txt; echo "first failing test: $$test"; exit 1; }; \
+	done; cat $(POPPY_DIR)/kill/summary.txt
