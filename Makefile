@@ -20,9 +20,13 @@ VERILATOR_LINT := verilator --lint-only -Wall -Wno-UNUSEDPARAM --top-module $(TO
 
 all: lint test
 
-# what continuous integration runs
-ci: lint elab test
-	$(MAKE) mutants MUT_JOBS=4
+# what continuous integration runs; the checks are independent, so they run
+# side by side with their output kept whole per target, then the mutants
+CI_JOBS ?= 4
+
+ci:
+	$(MAKE) --no-print-directory --output-sync=target -j$(CI_JOBS) lint elab test
+	$(MAKE) --no-print-directory mutants MUT_JOBS=$(JOBS)
 
 lint:
 	$(VERILATOR_LINT) $(BUILD_FULL)

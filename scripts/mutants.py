@@ -21,12 +21,16 @@ TABLE = ROOT / "dv/mutants/mutants.tsv"
 WAIVERS = ROOT / "dv/mutants/waivers.tsv"
 EQY_DIR = ROOT / "dv/mutants/eqy"
 COPY = ["rtl", "dv", "sw", "scripts", "tools", "syn", "Makefile"]
-COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "target", "ci", "old", "new", "result"]
+COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "target", "ci", "old", "new", "result", "test"]
 SEED = "msm-mutants"
 # the copies build under their own build/, so no make variable of the caller reaches them
 CLEAN_ENV = {key: value for key, value in os.environ.items()
              if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
 MAX_WAIVERS = 2
+# a row of the top-level target runs its tests in turn and stops at the first failure,
+# the test that killed it last time first
+STOP_TARGETS = {"test-sim-all": "test-sim-kill"}
+FIRST_FAIL = re.compile(r"^first failing test: (\S+)$", re.M)
 
 # unit, file pattern, target, whether the target passes in CI
 UNITS = [
@@ -404,30 +408,37 @@ def prerequisites(copy, target):
     return match.group(1).split() if match else []
 
 
-def run_target(copy, target, timeout):
-    """Build, then run, target in copy; a build error or time-out is never a kill."""
+def run_target(copy, target, timeout, first=""):
+    """Build, then run, target in copy; a build error or time-out is never a kill.
+
+    Returns the result, the log and the test that failed first where the target names it.
+    """
     log_path = copy / "mutant.log"
+    arguments = [f"SIM_FIRST={first}"] if target in STOP_TARGETS.values() and first else []
     with open(log_path, "w") as log:
         try:
             build = prerequisites(copy, target)
             if not build:
-                return "tool error", f"{target} names no build products"
+                return "tool error", f"{target} names no build products", ""
             make = ["make", "-C", str(copy)]
             options = {"stdout": log, "stderr": subprocess.STDOUT, "timeout": timeout, "env": CLEAN_ENV}
             if subprocess.run(make + build, **options).returncode:
-                return "build error", str(log_path)
-            code = subprocess.run(make + [target], **options).returncode
+                return "build error", str(log_path), ""
+            code = subprocess.run(make + [target] + arguments, **options).returncode
         except subprocess.TimeoutExpired:
-            return "time-out", f"over {timeout} s"
-    return ("killed" if code else "survived"), str(log_path)
+            return "time-out", f"over {timeout} s", ""
+    found = FIRST_FAIL.search(log_path.read_text(errors="replace"))
+    killer = found.group(1) if found and code else (target if code else "")
+    return ("killed" if code else "survived"), str(log_path), killer
 
 
 def run_mutant(row, copy, timeout):
     try:
         plant(row, copy)
     except ValueError as error:
-        return "line gone", str(error)
-    return run_target(copy, row["target"], timeout)
+        return "line gone", str(error), ""
+    target = STOP_TARGETS.get(row["target"], row["target"])
+    return run_target(copy, target, timeout, row.get("test", ""))
 
 
 def prove_equivalent(row, work, timeout):
@@ -496,27 +507,29 @@ def run(args):
     # a target that fails unmutated would count every mutant as killed
     for target in sorted({row["target"] for row in chosen}):
         make_copy(build / f"base-{target}")
-        result, detail = run_target(build / f"base-{target}", target, args.timeout)
+        result, detail, _ = run_target(build / f"base-{target}", target, args.timeout)
         if result != "survived":
             sys.exit(f"mutants: unmutated {target} does not pass ({result}, {detail})")
     with ThreadPoolExecutor(args.jobs) as pool:
         results = list(pool.map(lambda row: run_mutant(row, build / row["id"], args.timeout), chosen))
     # a survivor with an equivalence proof counts once the proof passes
-    for index, (row, (result, detail)) in enumerate(zip(chosen, results)):
+    for index, (row, (result, detail, killer)) in enumerate(zip(chosen, results)):
         if result == "survived" and (EQY_DIR / f"{row['id']}.eqy").exists():
-            results[index] = prove_equivalent(row, build / "eqy" / row["id"], args.timeout)
+            results[index] = prove_equivalent(row, build / "eqy" / row["id"], args.timeout) + ("",)
     failed = []
-    for row, (result, detail) in zip(chosen, results):
+    for row, (result, detail, killer) in zip(chosen, results):
         waived = result == "survived" and row["id"] in waivers
         row["result"] = "waived" if waived else result
+        row["test"] = killer if result == "killed" else ""
         if result not in ("killed", "equivalent") and not waived:
             failed.append(row["id"])
-        print(f"{row['id']} {row['target']} {result}{' (waived)' if waived else ''} {detail}")
+        print(f"{row['id']} {row['target']} {result}{' (waived)' if waived else ''}"
+              f"{' by ' + killer if killer else ''} {detail}")
     if args.record:
         header, table = read_table()
-        found = {row["id"]: row["result"] for row in chosen}
+        found = {row["id"]: (row["result"], row["test"]) for row in chosen}
         for row in table:
-            row["result"] = found.get(row["id"], row["result"])
+            row["result"], row["test"] = found.get(row["id"], (row["result"], row.get("test", "")))
         write_table(header, table)
     print(f"mutants: {len(chosen) - len(failed)} of {len(chosen)} killed or waived")
     return 1 if failed else 0
