@@ -342,7 +342,7 @@ def draw(args):
         if not found or left[(unit, kind)] == 0 or (rel, number) in taken:
             continue
         left[(unit, kind)] -= 1
-        rows.append({"id": f"m{len(rows) + 1:02d}", "unit": unit, "file": rel, "line": number,
+        rows.append({"id": f"m{sum(row['id'].startswith('m') for row in rows) + 1:02d}", "unit": unit, "file": rel, "line": number,
                      "kind": kind, "operator": found[0], "target": target,
                      "ci": "yes" if in_ci else "no", "old": code, "new": found[1], "result": ""})
     if any(left.values()):
