@@ -166,7 +166,7 @@ void test_jobs_stop_prefetch(Env& env) {
 }
 
 // many small jobs, stream and memory output mixed, bags of 0 to 8 rows
-void test_jobs_small_stream(Env& env) {
+void test_random_job_stream(Env& env) {
   slow_host(env);
   Bench bench(env);
   Random& random = env.random();
@@ -195,7 +195,7 @@ const TestRegistration registration({
     {"jobs_batch_zero_between", test_jobs_batch_zero_between, 600000},
     {"jobs_copy_boundary", test_jobs_copy_boundary, 1000000},
     {"jobs_stop_prefetch", test_jobs_stop_prefetch, 600000},
-    {"jobs_small_stream", test_jobs_small_stream, 1500000},
+    {"random_job_stream", test_random_job_stream, 1500000},
 });
 
 }  // namespace
