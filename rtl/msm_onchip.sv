@@ -131,6 +131,23 @@ module msm_onchip
   logic                         wop_grant;
   logic                         rop_grant;
   logic                         scrub_grant;
+  logic                         rmw_next;
+  logic                         pick_grant;
+  mop_e                         pick_kind;
+  logic [      TIER_LINE_W-1:0] pick_line;
+  logic [      CODE_LINE_W-1:0] pick_code;
+  logic                         next_write;
+  logic                         next_bank_use;
+  logic [      TIER_LINE_W-1:0] next_line;
+  logic                         m_valid_r;
+  mop_e                         m_kind_r;
+  logic [      TIER_LINE_W-1:0] m_line_r;
+  logic [      CODE_LINE_W-1:0] m_code_r;
+  logic [        LOAD_ID_W-1:0] m_id_r;
+  logic                         m_last_r;
+  logic [                  1:0] m_resp_r;
+  logic                         block_valid_r;
+  logic [           BANK_W-1:0] block_bank_r;
   logic                         m_grant;
   mop_e                         m_kind;
   logic [      TIER_LINE_W-1:0] m_line;
@@ -199,8 +216,8 @@ module msm_onchip
       .o_rb_valid   (o_rb_valid),
       .i_rb_ready   (i_rb_ready),
       .o_rb         (o_rb),
-      .i_block_valid(m_grant && m_bank_use),
-      .i_block_bank (m_line[BANK_W-1:0]),
+      .i_block_valid(block_valid_r),
+      .i_block_bank (block_bank_r),
       .o_lo_grant   (lo_grant),
       .o_lo_line    (lo_line),
       .o_lo_tag     (lo_rob),
@@ -302,7 +319,10 @@ module msm_onchip
   );
 
   // maintenance arbiter
-  assign rr_req = {scrub_valid, rop_valid, wop_valid};
+  assign rr_req   = {scrub_valid, rop_valid, wop_valid};
+
+  // the merged line of a read-modify-write takes the next cycle's slot
+  assign rmw_next = res[SLOT_M].valid && res[SLOT_M].kind == MOP_RMW_READ;
 
   always_comb begin
     rr_pick = '0;
@@ -318,26 +338,82 @@ module msm_onchip
     end
   end
 
-  assign wop_grant   = !rmw_valid && rr_pick[REQ_WOP];
-  assign rop_grant   = !rmw_valid && rr_pick[REQ_ROP];
-  assign scrub_grant = !rmw_valid && rr_pick[REQ_SCRUB];
-  assign m_grant     = rmw_valid || |rr_pick;
+  assign wop_grant   = !rmw_next && rr_pick[REQ_WOP];
+  assign rop_grant   = !rmw_next && rr_pick[REQ_ROP];
+  assign scrub_grant = !rmw_next && rr_pick[REQ_SCRUB];
+  assign pick_grant  = !rmw_next && |rr_pick;
 
   always_comb begin
-    m_kind = MOP_SCRUB;
-    m_line = scrub_line;
-    m_code = scrub_code;
+    pick_kind = MOP_SCRUB;
+    pick_line = scrub_line;
+    pick_code = scrub_code;
+    if (rr_pick[REQ_WOP]) begin
+      pick_kind = wop_rmw ? MOP_RMW_READ : MOP_WRITE;
+      pick_line = wop_line;
+      pick_code = wop_code;
+    end else if (rr_pick[REQ_ROP]) begin
+      pick_kind = rop_err ? MOP_READ_ERR : MOP_LOAD_READ;
+      pick_line = rop_line;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rr_r <= REQ_WOP;
+    end else if (pick_grant) begin
+      rr_r <= rr_pick[REQ_WOP] ? REQ_ROP : rr_pick[REQ_ROP] ? REQ_SCRUB : REQ_WOP;
+    end
+  end
+
+  // maintenance grant register; the row arbiter sees its bank from a flop
+  // instead of waiting on the scrub queue and the rotation in the same cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      m_valid_r <= 1'b0;
+    end else begin
+      m_valid_r <= pick_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pick_grant) begin
+      m_kind_r <= pick_kind;
+      m_line_r <= pick_line;
+      m_code_r <= pick_code;
+      m_id_r   <= rop_id;
+      m_last_r <= rop_last;
+      m_resp_r <= rop_resp;
+    end
+  end
+
+  // next cycle's maintenance access
+  assign next_line = rmw_next ? res[SLOT_M].line : pick_line;
+  assign next_write = rmw_next || (pick_grant && rr_pick[REQ_WOP] && !wop_rmw);
+  assign next_bank_use = rmw_next || (pick_grant && !(rr_pick[REQ_ROP] && rop_err));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      block_valid_r <= 1'b0;
+    end else begin
+      block_valid_r <= next_bank_use;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    block_bank_r <= next_line[BANK_W-1:0];
+  end
+
+  // maintenance access
+  assign m_grant = rmw_valid || m_valid_r;
+
+  always_comb begin
+    m_kind = m_kind_r;
+    m_line = m_line_r;
+    m_code = m_code_r;
     if (rmw_valid) begin
       m_kind = MOP_RMW_WRITE;
       m_line = rmw_line;
       m_code = rmw_code;
-    end else if (rr_pick[REQ_WOP]) begin
-      m_kind = wop_rmw ? MOP_RMW_READ : MOP_WRITE;
-      m_line = wop_line;
-      m_code = wop_code;
-    end else if (rr_pick[REQ_ROP]) begin
-      m_kind = rop_err ? MOP_READ_ERR : MOP_LOAD_READ;
-      m_line = rop_line;
     end
   end
 
@@ -345,25 +421,19 @@ module msm_onchip
   assign m_read     = m_kind == MOP_LOAD_READ || m_kind == MOP_READ_ERR || m_kind == MOP_RMW_READ;
   assign m_bank_use = m_kind != MOP_READ_ERR;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rr_r <= REQ_WOP;
-    end else if (!rmw_valid && |rr_pick) begin
-      rr_r <= rr_pick[REQ_WOP] ? REQ_ROP : rr_pick[REQ_ROP] ? REQ_SCRUB : REQ_WOP;
-    end
-  end
-
-  // a load write cancels every scrub of its line read before it
+  // A load write cancels every scrub of its line read before it. The cancel is
+  // registered from the grant, so it is up in the write's own access cycle,
+  // where a scrub of the line granted behind the write must already be dropped.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cancel_r <= 1'b0;
     end else begin
-      cancel_r <= m_grant && (m_kind == MOP_WRITE || m_kind == MOP_RMW_WRITE);
+      cancel_r <= next_write;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    cancel_line_r <= m_line;
+    cancel_line_r <= next_line;
   end
 
   // bank commands
@@ -433,9 +503,9 @@ module msm_onchip
     tag_in[SLOT_M].scrub_ok  = m_kind == MOP_LOAD_READ;
     tag_in[SLOT_M].line      = m_line;
     tag_in[SLOT_M].kind      = m_kind;
-    tag_in[SLOT_M].id        = rop_id;
-    tag_in[SLOT_M].last      = rop_last;
-    tag_in[SLOT_M].resp      = rop_resp;
+    tag_in[SLOT_M].id        = m_id_r;
+    tag_in[SLOT_M].last      = m_last_r;
+    tag_in[SLOT_M].resp      = m_resp_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -550,8 +620,8 @@ module msm_onchip
     end
   end
 
-  assign o_idle = rows_idle && load_idle && scrub_idle && stage_busy == '0 && corr_pend_r == '0
-      && uncorr_pend_r == '0;
+  assign o_idle = rows_idle && load_idle && scrub_idle && !m_valid_r && stage_busy == '0
+      && corr_pend_r == '0 && uncorr_pend_r == '0;
 
 `ifndef SYNTHESIS
   logic [$clog2(LOAD_WAIT_MAX+1)-1:0] wop_wait_r;
@@ -574,6 +644,16 @@ module msm_onchip
   a_rmw_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rmw_valid |-> m_grant && m_kind == MOP_RMW_WRITE);
+  a_rmw_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rmw_valid |-> !m_valid_r);
+  a_block_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    block_valid_r == (m_grant && m_bank_use)
+    && (!block_valid_r || block_bank_r == m_line[BANK_W-1:0]));
+  a_cancel_with_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cancel_r == (m_grant && (m_kind == MOP_WRITE || m_kind == MOP_RMW_WRITE))
+    && (!cancel_r || cancel_line_r == m_line));
   a_ready_in_reset :
   assert property (@(posedge i_clk)
     !live_r |-> !o_row_ready && !s_axi_awready && !s_axi_wready && !s_axi_arready);
