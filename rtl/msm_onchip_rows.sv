@@ -80,12 +80,14 @@ module msm_onchip_rows
   // grant window
   logic       [  ROB_IDX_W-1:0] win_idx        [   WINDOW];
   logic       [     WINDOW-1:0] win_valid;
+  logic       [TIER_LINE_W-1:0] win_lo_line    [   WINDOW];
+  logic       [TIER_LINE_W-1:0] win_hi_line    [   WINDOW];
+  logic       [     WINDOW-1:0] hi_lo_clash;
   logic       [     WINDOW-1:0] lo_elig;
   logic       [     WINDOW-1:0] hi_elig;
   logic       [     WINDOW-1:0] lo_pick;
   logic       [     WINDOW-1:0] hi_pick;
   logic       [     WINDOW-1:0] win_clear;
-  logic       [     BANK_W-1:0] lo_bank;
   logic       [  ROB_IDX_W-1:0] lo_idx;
   logic       [  ROB_IDX_W-1:0] hi_idx;
   logic       [      WIN_W-1:0] advance;
@@ -149,8 +151,10 @@ module msm_onchip_rows
     for (int i = 0; i < WINDOW; i++) begin
       win_idx[i] = grant_ptr_r[ROB_IDX_W-1:0] + ROB_IDX_W'(i);
       win_valid[i] = ungranted > PTR_W'(i);
-      lo_elig[i]   = win_valid[i] && lo_req_r[win_idx[i]]
-          && !(i_block_valid && lo_line_r[win_idx[i]][BANK_W-1:0] == i_block_bank);
+      win_lo_line[i] = lo_line_r[win_idx[i]];
+      win_hi_line[i] = hi_line_r[win_idx[i]];
+      lo_elig[i]     = win_valid[i] && lo_req_r[win_idx[i]]
+          && !(i_block_valid && win_lo_line[i][BANK_W-1:0] == i_block_bank);
     end
   end
 
@@ -172,13 +176,18 @@ module msm_onchip_rows
     end
   end
 
-  assign lo_bank = lo_line_r[lo_idx][BANK_W-1:0];
-
+  // every high line is compared with every low line of the window, so the
+  // high pick waits on the low pick only through the final and-or
   always_comb begin
     for (int i = 0; i < WINDOW; i++) begin
+      hi_lo_clash[i] = 1'b0;
+      for (int j = 0; j < WINDOW; j++) begin
+        if (lo_pick[j] && win_hi_line[i][BANK_W-1:0] == win_lo_line[j][BANK_W-1:0]) begin
+          hi_lo_clash[i] = 1'b1;
+        end
+      end
       hi_elig[i] = win_valid[i] && hi_req_r[win_idx[i]]
-          && !(i_block_valid && hi_line_r[win_idx[i]][BANK_W-1:0] == i_block_bank)
-          && !(|lo_pick && hi_line_r[win_idx[i]][BANK_W-1:0] == lo_bank);
+          && !(i_block_valid && win_hi_line[i][BANK_W-1:0] == i_block_bank) && !hi_lo_clash[i];
     end
   end
 
@@ -200,11 +209,18 @@ module msm_onchip_rows
     end
   end
 
+  always_comb begin
+    o_lo_line = '0;
+    o_hi_line = '0;
+    for (int i = 0; i < WINDOW; i++) begin
+      o_lo_line = o_lo_line | (win_lo_line[i] & {TIER_LINE_W{lo_pick[i]}});
+      o_hi_line = o_hi_line | (win_hi_line[i] & {TIER_LINE_W{hi_pick[i]}});
+    end
+  end
+
   assign o_lo_grant = |lo_pick;
-  assign o_lo_line  = lo_line_r[lo_idx];
   assign o_lo_tag   = lo_idx;
   assign o_hi_grant = |hi_pick;
-  assign o_hi_line  = hi_line_r[hi_idx];
   assign o_hi_tag   = hi_idx;
 
   // requests left after this cycle's grants
@@ -222,7 +238,8 @@ module msm_onchip_rows
   // the grant pointer skips the leading run of fully granted beats
   always_comb begin
     for (int i = 0; i < WINDOW; i++) begin
-      win_clear[i] = win_valid[i] && !lo_req_granted[win_idx[i]] && !hi_req_granted[win_idx[i]];
+      win_clear[i] = win_valid[i] && (!lo_req_r[win_idx[i]] || lo_pick[i])
+          && (!hi_req_r[win_idx[i]] || hi_pick[i]);
     end
     advance = '0;
     run     = 1'b1;
