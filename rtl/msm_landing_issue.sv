@@ -343,6 +343,10 @@ module msm_landing_issue
   a_merge_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     merge |-> (bypass_ok ? i_candidate_live[0] : i_candidate_live[1]));
+
+  c_eighth_waiter :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    merge && (bypass_ok ? i_candidate_waiters[0] : i_candidate_waiters[1]) == WAITER_W'(MAX_WAITERS - 1));
 `endif
 
 endmodule

@@ -254,6 +254,10 @@ module msm_landing_read
     o_rb_valid && !i_rb_ready |=> o_rb_valid && $stable(
       o_rb
   ));
+
+  c_poison_mid_bag :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rb_valid && i_rb_ready && o_rb.beat_last && o_rb.err.row_resp && !o_rb.meta.last);
 `endif
 
 endmodule

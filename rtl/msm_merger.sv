@@ -403,6 +403,19 @@ module msm_merger
     o_vb_valid && !i_vb_ready |=> o_vb_valid && $stable(
       o_vb
   ));
+
+  // bag shapes and a full slot ring
+  c_zero_length :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    close_accept && i_close.len == '0 && i_close.err == '0);
+  c_onchip_only :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    close_accept && i_close.rows_on != '0 && i_close.rows_off == '0 && i_close.err == '0);
+  c_offchip_only :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    close_accept && i_close.rows_off != '0 && i_close.rows_on == '0 && i_close.err == '0);
+  c_slots_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) &close_held_r);
 `endif
 
 endmodule

@@ -586,6 +586,11 @@ module msm_onchip
         {hit_lo[b], hit_hi[b], hit_m[b]}
     ));
   end
+
+  c_ecc_corrected :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) res_corr != '0);
+  c_ecc_uncorrectable :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) res_uncorr != '0);
 `endif
 
 endmodule

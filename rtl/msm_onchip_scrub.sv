@@ -154,6 +154,11 @@ module msm_onchip_scrub
     o_scrub_valid && !i_scrub_grant |=> $stable(
       o_scrub_line
   ) || !o_scrub_valid);
+
+  c_cancel_queued :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pop && head_dead);
+  c_cancel_candidate :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(cand_valid_r & ~cand_live));
 `endif
 
 endmodule

@@ -608,6 +608,10 @@ module msm_output
   a_closed_in_reset :
   assert property (@(posedge i_clk)
     !i_rst_n |=> !m_axis_tvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
+
+  c_stream_backpressure :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    m_axis_tvalid && !m_axis_tready && i_vb_valid && !o_vb_ready);
 `endif
 
 endmodule

@@ -322,6 +322,12 @@ module msm_rde_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r1_valid_r |-> q_push_ready);
   a_free_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_push |-> free_push_ready);
+
+  c_id_pool_empty :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) init_done_r && !free_valid);
+  c_err_last_beat :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    q_pop && q_head.last && q_head.err && head_cnt != '0);
 `endif
 
 endmodule

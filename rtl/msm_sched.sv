@@ -221,6 +221,17 @@ module msm_sched
   a_lines_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cand_valid_r |-> cand_r.row.lines != '0 && cand_r.row.lines <= ROW_LINES_W'(MAX_ROW_LINES));
+
+  // credits run out
+  c_lines_exhausted :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    cand_valid_r && lines_avail_r < LINE_CNT_W'(cand_r.row.lines));
+  c_slots_exhausted :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cand_valid_r && slots_avail_r == '0);
+  c_readers_exhausted :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cand_valid_r && readers_avail_r == '0);
+  c_ids_exhausted :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cand_valid_r && ids_avail_r[cand_r.port] == '0);
 `endif
 
 endmodule

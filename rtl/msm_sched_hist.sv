@@ -644,6 +644,19 @@ module msm_sched_hist
   a_walk_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     walk_kill && !reinit |=> walk_state_r == WALK_IDLE && walk_req_r && wv_r == '0);
+
+  // update cases at a sample boundary
+  c_case_first :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) sample_start && sample_case == CASE_FIRST);
+  c_case_same :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) sample_start && sample_case == CASE_SAME);
+  c_case_changed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) sample_start && sample_case == CASE_CHANGED);
+  c_case_new :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) sample_start && sample_case == CASE_NEW);
+  c_degree_max :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    wv_r[5] && w5_deg_r == DEG_W'(MAX_DEGREE - 1));
 `endif
 
 endmodule

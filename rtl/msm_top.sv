@@ -594,4 +594,21 @@ module msm_top
   assign units_idle = fe_idle && sched_idle && landing_idle && rde_idle && onchip_idle
                    && on_red_idle && off_red_idle && merger_idle && output_idle;
 
+`ifndef SYNTHESIS
+  logic pl_copy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pl_copy_r <= 1'b0;
+    end else if (pl_req_valid && pl_req_ready) begin
+      pl_copy_r <= pl_req_copy;
+    end
+  end
+
+  // a lookup in the other map copy while bags of the previous job are still in the merger
+  c_swap_draining :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    pl_req_valid && pl_req_ready && pl_req_copy != pl_copy_r && !merger_idle);
+`endif
+
 endmodule
