@@ -30,7 +30,7 @@ lint:
 	slang -q --top $(TOP) -f $(RTL_F) -f $(MACROS_F) $(BUILD_FULL)
 	slang -q --top $(TOP) -f $(RTL_F) -f $(MACROS_F) $(BUILD_REDUCED)
 
-test: regs-check fpu-test pool-check-selftest test-landing onchip-test sched-test dv-model-test dv-test dv-test-reduced dv-pool-check test-sim
+test: regs-check fpu-test pool-check-selftest test-landing onchip-test sched-test rde-test dv-model-test dv-test dv-test-reduced dv-pool-check test-sim
 
 perf: dv-perf
 
@@ -44,6 +44,7 @@ include dv/tb/tests.mk
 include dv/unit/landing/landing.mk
 include dv/unit/onchip/onchip.mk
 include dv/unit/sched/sched.mk
+include dv/unit/rde/rde.mk
 include dv/tests/fpu/fpu.mk
 include dv/mutants/mutants.mk
 include dv/py/py.mk
