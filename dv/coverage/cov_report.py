@@ -2,12 +2,21 @@
 """Line and branch coverage of rtl/ from merged Verilator coverage counts.
 
 Points are read from a merged coverage .dat and folded over instances, so a
-source line or branch counts as covered when any instance reached it. Lines
-come from the spans of the line and branch points, branches are the branch
-points (if/else arms, case items, conditional operator arms). Simulation
-models under rtl/macros, code inside `ifndef SYNTHESIS blocks and the entries
-of the exclusion file are left out. The exit status is nonzero when either
-total is below the minimum, when no point was read, or when an exclusion
+source line or branch counts as covered when any instance reached it.
+Verilator's line coverage gives each statement block a point whose span names
+its source lines, and each arm of a decision (if, else, case item,
+conditional operator) a point of its own, typed line or branch. Lines are the
+spans of all these points. Branches are the decision arms, so an if without
+an else still counts twice, once for each way it can go. Simulation models
+under rtl/macros, code inside `ifndef SYNTHESIS blocks and the entries of the
+exclusion file are left out.
+
+Cover properties (user points) are reported one by one with their counts. A
+cover property that was never reached fails the report unless the exclusion
+file lists it as waiting on a named test.
+
+The exit status is nonzero when either total is below the minimum, when no
+point was read, when a cover property was not reached, or when an exclusion
 entry no longer matches anything.
 """
 
@@ -19,6 +28,9 @@ import sys
 
 RTL_DIR = "rtl/"
 MODEL_DIR = "rtl/macros/"
+
+# line points that are not one arm of a decision
+NOT_ARMS = ("block",)
 
 
 def parse_dat(path):
@@ -99,7 +111,13 @@ class Exclusion:
         self.reason = reason
         self.used = False
 
+    @property
+    def cover(self):
+        return self.selector[len("cover:"):] if self.selector.startswith("cover:") else None
+
     def lines(self, text_lines):
+        if self.cover is not None:
+            return set()
         if self.selector == "*":
             return set(range(1, len(text_lines) + 1))
         if self.selector.startswith("function:"):
@@ -176,11 +194,12 @@ def main():
             continue
         if kind not in ("line", "branch"):
             continue
+        arm = fields.get("o", "")
         covered_lines = span_lines(fields.get("S", ""), line) if kind == "line" or "S" in fields else set()
         for number in covered_lines:
             line_hits[(path, number)] += count
-        if kind == "branch":
-            branch_hits[(path, line, int(fields.get("n", "0")), fields.get("o", ""))] += count
+        if kind == "branch" or arm not in NOT_ARMS:
+            branch_hits[(path, line, int(fields.get("n", "0")), arm)] += count
 
     if points == 0:
         print("no coverage points of rtl/ in the merged counts")
@@ -219,10 +238,6 @@ def main():
         else:
             missed_branches[path].append((number, arm))
 
-    stale = [entry for entry in exclusions if not entry.used]
-    for entry in stale:
-        print(f"{entry.origin}: exclusion matches no coverage point ({entry.path} {entry.selector})")
-
     print(f"{'file':34} {'lines':>15} {'branches':>15}")
     totals = [0, 0, 0, 0]
     for path in sorted(per_file, key=lambda p: percent(per_file[p][0] + per_file[p][2],
@@ -249,11 +264,25 @@ def main():
     if quiet:
         print("no line or branch points in: " + " ".join(quiet))
 
+    waiting = {(entry.path, entry.cover): entry for entry in exclusions if entry.cover is not None}
     user_hit = sum(1 for count in user_hits.values() if count)
+    unreached = 0
     print(f"cover properties: {user_hit}/{len(user_hits)} reached")
     for (path, number, name), count in sorted(user_hits.items()):
-        if not count:
-            print(f"  not reached: {path}:{number} {name}")
+        entry = waiting.get((path, name))
+        if entry is not None:
+            entry.used = True
+        if count:
+            note = "" if entry is None else "  (listed as waiting, but reached)"
+            print(f"  {count:9} {path}:{number} {name}{note}")
+        elif entry is not None:
+            print(f"  {'waiting':>9} {path}:{number} {name}: {entry.reason}")
+        else:
+            print(f"  {'MISSED':>9} {path}:{number} {name}")
+            unreached += 1
+    if not user_hits:
+        print("no cover properties in the merged counts")
+        unreached += 1
 
     if args.uncovered:
         with open(args.uncovered, "w", encoding="utf-8") as report:
@@ -266,7 +295,14 @@ def main():
                     report.write(f"  {arm:6} {number:5}: {text[number - 1].strip()}\n")
         print(f"uncovered lines and branches: {args.uncovered}")
 
+    stale = [entry for entry in exclusions if not entry.used]
+    for entry in stale:
+        print(f"{entry.origin}: exclusion matches no coverage point ({entry.path} {entry.selector})")
+
     status = 0
+    if unreached:
+        print(f"FAIL cover properties: {unreached} not reached")
+        status = 1
     if line_total < args.min or branch_total < args.min:
         print(f"FAIL coverage: lines {line_total:.1f}%, branches {branch_total:.1f}%, minimum {args.min:g}%")
         status = 1

@@ -4,36 +4,48 @@
 
 COV_DIR      := dv/coverage
 COV_BUILD    ?= $(BUILD)/cov
-COV_JOBS     ?= $(JOBS)
+COV_JOBS     ?= 4
 COV_MIN      ?= 90
+COV_RANDOM_SEEDS ?= 2 3 4
 COV_VFLAGS   := --coverage-line --coverage-user
 
-# the instrumented top model is large; a light optimization keeps its build short
+# The top model is built at the reduced size, with the testbench told the
+# same sizes, and its C++ is split into small files and functions so that they
+# compile side by side with light optimization. The instrumented full-size
+# model takes too long to compile for a CI run.
+COV_SPLIT    := --output-split 20000 --output-split-cfuncs 2000
 COV_OPT      := -CFLAGS -O1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+COV_TB_SIZE  := $(DV_REDUCED_PARAMS) -CFLAGS "$(DV_REDUCED_DEFINES)"
+COV_TB_FLAGS := $(subst -j $(DV_JOBS),-j $(COV_JOBS),$(DV_VERILATOR_FLAGS))
 
 COV_TB       := $(COV_BUILD)/tb/obj/tb
 COV_LANDING  := $(foreach size,$(LANDING_SIZES),$(COV_BUILD)/landing/$(size)/Vtb_landing)
 COV_ONCHIP   := $(COV_BUILD)/onchip/nb4/Vtb_onchip $(COV_BUILD)/onchip/nb2/Vtb_onchip
 COV_SCHED    := $(COV_BUILD)/sched/16384/Vtb_sched $(COV_BUILD)/sched/65536/Vtb_sched
+COV_RDE      := $(COV_BUILD)/rde/Vtb_rde
 COV_FPU      := $(COV_BUILD)/fpu/obj/Vfpu_tb_top
 COV_FPU_VEC  := $(COV_BUILD)/fpu/vectors_s$(FPU_SEED)_r$(FPU_RANDOM).txt
-COV_BINS     := $(COV_TB) $(COV_LANDING) $(COV_ONCHIP) $(COV_SCHED) $(COV_FPU) $(COV_FPU_VEC)
+COV_BINS     := $(COV_TB) $(COV_LANDING) $(COV_ONCHIP) $(COV_SCHED) $(COV_RDE) $(COV_FPU) $(COV_FPU_VEC)
 
-.PHONY: coverage cov-build cov-run cov-report
+.PHONY: coverage cov-build cov-build-units cov-run cov-report
 
 coverage:
 	@start=$$(date +%s); \
-	 $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j $(COV_JOBS) cov-build && \
+	 $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j $(COV_JOBS) cov-build-units && \
+	 $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) cov-build && \
 	 $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) cov-run && \
 	 $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) cov-report; \
 	 status=$$?; echo "coverage: $$(( $$(date +%s) - start )) s"; exit $$status
+
+# the unit testbenches build side by side, the top model alone with its own jobs
+cov-build-units: $(filter-out $(COV_TB),$(COV_BINS))
 
 cov-build: $(COV_BINS)
 
 $(COV_TB): $(DV_MODEL_SRC) $(DV_TB_SRC) $(DV_HEADERS) \
 	$(filter %.sv %.v,$(shell cat rtl/msm_top.f rtl/macros/macros.f 2>/dev/null))
 	@mkdir -p $(COV_BUILD)/tb
-	+verilator $(DV_VERILATOR_FLAGS) $(COV_VFLAGS) $(COV_OPT) \
+	verilator $(COV_TB_FLAGS) $(COV_VFLAGS) $(COV_SPLIT) $(COV_OPT) $(COV_TB_SIZE) \
 		-Mdir $(COV_BUILD)/tb/obj -o tb $(DV_RTL_FILES) $(abspath $(DV_TB_SRC) $(DV_MODEL_SRC)) \
 		> $(COV_BUILD)/tb/verilate.log 2>&1 || { tail -40 $(COV_BUILD)/tb/verilate.log; exit 1; }
 
@@ -53,9 +65,14 @@ $(COV_BUILD)/sched/%/Vtb_sched: $(SCHED_RTL) $(SCHED_DIR)/tb_sched.sv
 	verilator $(SCHED_VFLAGS) $(COV_VFLAGS) -GLANDING_BYTES=$* -Mdir $(COV_BUILD)/sched/$* -o Vtb_sched \
 		$(SCHED_RTL) $(SCHED_DIR)/tb_sched.sv > $(COV_BUILD)/sched/$*.log 2>&1 || { tail -20 $(COV_BUILD)/sched/$*.log; exit 1; }
 
+$(COV_RDE): $(RDE_RTL) $(RDE_DIR)/tb_rde.sv
+	@mkdir -p $(COV_BUILD)/rde
+	verilator $(RDE_VFLAGS) $(COV_VFLAGS) -Mdir $(COV_BUILD)/rde -o Vtb_rde $(RDE_RTL) $(RDE_DIR)/tb_rde.sv \
+		> $(COV_BUILD)/rde/build.log 2>&1 || { tail -20 $(COV_BUILD)/rde/build.log; exit 1; }
+
 $(COV_FPU): $(FPU_RTL) $(FPU_DIR)/fpu_tb.cpp
 	@mkdir -p $(COV_BUILD)/fpu
-	+verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique $(COV_VFLAGS) \
+	verilator --cc --exe --build -j 1 --assert --x-assign unique --x-initial unique $(COV_VFLAGS) \
 		--top-module fpu_tb_top -Mdir $(COV_BUILD)/fpu/obj \
 		$(FPU_RTL) $(abspath $(FPU_DIR)/fpu_tb.cpp) > $(COV_BUILD)/fpu/build.log 2>&1 \
 		|| { tail -40 $(COV_BUILD)/fpu/build.log; exit 1; }
@@ -64,12 +81,13 @@ $(COV_FPU_VEC): dv/py/fp_vectors.py
 	@mkdir -p $(COV_BUILD)/fpu
 	$(PYTHON) dv/py/fp_vectors.py --seed $(FPU_SEED) --random $(FPU_RANDOM) -o $@
 
-# one line per run: a name for its log and counts, then the command; the
-# top-level tests and seeds are those of dv-test
+# one line per run: a name for its log and counts, then the command; every
+# top-level test but the performance runs on the seed of dv-test, and the
+# random tests on a few of its further seeds
 $(COV_BUILD)/runs.txt: $(COV_BINS)
 	@{ for test in $$($(COV_TB) --list | grep -v '^perf_'); do \
 	     echo "tb.$$test.$(DV_SEED) $(COV_TB) +test=$$test +seed=$(DV_SEED) +verilator+rand+reset+2"; done; \
-	   for test in $$($(COV_TB) --list | grep '^random_'); do for seed in $(DV_RANDOM_SEEDS); do \
+	   for test in $$($(COV_TB) --list | grep '^random_'); do for seed in $(COV_RANDOM_SEEDS); do \
 	     echo "tb.$$test.$$seed $(COV_TB) +test=$$test +seed=$$seed +verilator+rand+reset+2"; done; done; \
 	   for size in $(LANDING_SIZES); do for seed in $(LANDING_SEEDS); do \
 	     echo "landing.$$size.$$seed $(COV_BUILD)/landing/$$size/Vtb_landing +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2"; \
@@ -79,6 +97,8 @@ $(COV_BUILD)/runs.txt: $(COV_BINS)
 	   for size in 16384 65536; do for seed in $(SCHED_SEEDS); do \
 	     echo "sched.$$size.$$seed $(COV_BUILD)/sched/$$size/Vtb_sched +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2"; \
 	   done; done; \
+	   for seed in $(RDE_SEEDS); do \
+	     echo "rde.$$seed $(COV_RDE) +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2"; done; \
 	   echo "fpu.plain.$(FPU_SEED) $(COV_FPU) $(COV_FPU_VEC) +verilator+rand+reset+2 +verilator+seed+$(FPU_SEED)"; \
 	   echo "fpu.stall.$(FPU_SEED) $(COV_FPU) $(COV_FPU_VEC) --stall --seed $(FPU_SEED) +verilator+rand+reset+2 +verilator+seed+$(FPU_SEED)"; \
 	 } > $@
