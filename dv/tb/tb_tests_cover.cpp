@@ -49,8 +49,8 @@ void test_cover_landing_credits(Env& env) {
   bench.run(0xC6, {TableUse{5}, TableUse{6}}, bags);
 }
 
-// the stream held low from the start, so every bag slot fills with a closed
-// bag before the first vector leaves
+// the stream held low from the start of a 96-bag job, so the front end runs
+// out of bag slots while no vector can leave
 void test_cover_output_hold(Env& env) {
   Bench bench(env);
   const msm::MapEntry entry = bench.place_mixed(7, 64, 4, 24);
@@ -66,10 +66,130 @@ void test_cover_output_hold(Env& env) {
   finish(env);
 }
 
+// a table list of 20 descriptors that starts three lines before a 4 KB page
+// ends, so its first burst stops at the page
+void test_cover_tlist_page(Env& env) {
+  Bench bench(env);
+  std::vector<TableUse> uses;
+  for (uint32_t table = 0; table < 20; ++table) {
+    bench.place_mixed(table, 32, 2, 12);
+    uses.push_back(TableUse{table});
+  }
+  Bags bags;
+  for (uint32_t s = 0; s < 3; ++s) {
+    std::vector<std::vector<uint32_t>> sample;
+    for (uint32_t table = 0; table < 20; ++table) sample.push_back(bench.work.random_bag(env.random().range(0, 4), 24));
+    bags.push_back(sample);
+  }
+  msm::JobDesc job = bench.job(0xC8, uses, bags);
+  std::vector<uint8_t> list(64 * 20);
+  env.host.memory.read(job.table_list, list.data(), list.size());
+  const uint64_t page = (bench.work.alloc_host(3 * 4096) + 4095) / 4096 * 4096;
+  job.table_list = page + 4096 - 3 * 64;
+  env.host.memory.write(job.table_list, list.data(), list.size());
+  env.submit(job);
+  finish(env);
+}
+
+// four jobs queued at once while the stream is held, so the first job's bags
+// stall on bag slots with the later jobs waiting behind it
+void test_cover_job_queue(Env& env) {
+  Bench bench(env);
+  const msm::MapEntry entry = bench.place_mixed(3, 64, 2, 30);
+  for (uint32_t j = 0; j < 4; ++j) {
+    Bags bags;
+    for (uint32_t s = 0; s < (j == 0 ? 600u : 3u); ++s) {
+      bags.push_back({bench.work.random_bag(env.random().range(0, 4), table_rows(entry))});
+    }
+    env.submit(bench.job(0xC90 + j, {TableUse{3}}, bags), false);
+  }
+  env.sink.hold = true;
+  env.advance_producer();
+  env.run(8000);
+  env.sink.hold = false;
+  finish(env);
+}
+
+// INT8 rows whose scale is an infinity or a NaN, some with a zero element
+void test_cover_int8_scales(Env& env) {
+  Bench bench(env);
+  const uint32_t dim = 64;
+  const msm::MapEntry entry = bench.place(8, dim, {{32, Tier::kOffChip, RowFormat::kInt8}});
+  const msm::Range& range = entry.ranges[0];
+  const uint16_t scales[] = {0x7C00, 0xFC00, 0x7E00, 0xFD01};
+  for (uint32_t row = 0; row < 16; ++row) {
+    const uint64_t address = (range.base + uint64_t{row} * range.stride) * 64;
+    const uint16_t scale = scales[row % 4];
+    env.offchip.write(address + 4 * ((dim + 3) / 4), &scale, 2);
+    if (row % 8 < 4) {
+      const uint8_t zero = 0;
+      env.offchip.write(address + row % 4, &zero, 1);
+    }
+  }
+  Bags bags;
+  for (uint32_t s = 0; s < 16; ++s) {
+    bags.push_back({{s, static_cast<uint32_t>(16 + s)}});
+  }
+  bags.push_back({bench.work.random_bag(12, 32)});
+  bench.run(0xCA, {TableUse{8}}, bags);
+}
+
+// table reads that take longer than the read engine's latency probe counts
+void test_cover_long_latency(Env& env) {
+  env.traffic.table_fixed_latency = true;
+  env.traffic.table_fixed_cycles = 1100;
+  Bench bench(env);
+  const msm::MapEntry entry = bench.place_mixed(2, 128, 2, 30);
+  Bags bags;
+  for (uint32_t s = 0; s < 6; ++s) bags.push_back({bench.work.random_bag(env.random().range(1, 10), table_rows(entry))});
+  bench.run(0xCB, {TableUse{2}}, bags);
+}
+
+// a memory-mode job of 1,100 vectors writes its poison bitmap in mid-job
+// as well as at the end, against slow write channels
+void test_cover_memory_bitmap(Env& env) {
+  env.traffic.host_wready = 0.3;
+  env.traffic.host_awready = 0.3;
+  Bench bench(env);
+  const msm::MapEntry entry = bench.place_mixed(6, 16, 2, 20);
+  Bags bags;
+  for (uint32_t s = 0; s < 550; ++s) {
+    bags.push_back({bench.work.random_bag(env.random().range(0, 2), table_rows(entry)),
+                    bench.work.random_bag(env.random().range(0, 2), table_rows(entry))});
+  }
+  JobOptions options;
+  options.memory_mode = true;
+  bench.run(0xCC, {TableUse{6}, TableUse{6}}, bags, options);
+}
+
+// five tables of full 1,024-row bags of sixteen-line rows, so more than
+// 65,535 lines pass between two bags of one table
+void test_cover_long_interval(Env& env) {
+  Bench bench(env);
+  std::vector<TableUse> uses;
+  for (uint32_t table = 0; table < 5; ++table) {
+    bench.place(table, 256, {{16, Tier::kOffChip, RowFormat::kFp32}});
+    uses.push_back(TableUse{table});
+  }
+  Bags bags;
+  for (uint32_t s = 0; s < 2; ++s) {
+    std::vector<std::vector<uint32_t>> sample;
+    for (uint32_t table = 0; table < 5; ++table) sample.push_back(bench.work.random_bag(1024, 16));
+    bags.push_back(sample);
+  }
+  bench.run(0xCD, uses, bags);
+}
+
 const TestRegistration registration({
     {"cover_sched_cases", test_cover_sched_cases, 600000},
     {"cover_landing_credits", test_cover_landing_credits, 800000},
     {"cover_output_hold", test_cover_output_hold, 600000},
+    {"cover_tlist_page", test_cover_tlist_page, 400000},
+    {"cover_job_queue", test_cover_job_queue, 600000},
+    {"cover_int8_scales", test_cover_int8_scales, 400000},
+    {"cover_long_latency", test_cover_long_latency, 600000},
+    {"cover_memory_bitmap", test_cover_memory_bitmap, 800000},
+    {"cover_long_interval", test_cover_long_interval, 1500000},
 });
 
 }  // namespace
