@@ -142,6 +142,11 @@ def read_exclusions(path):
                 continue
             parts = line.split(None, 2)
             origin = f"{path}:{number}"
+            rest = line[len(parts[0]):].lstrip()
+            if rest.startswith("/") and re.search(r"/\s", rest[1:]):
+                # a regex selector may hold spaces; it ends at the first slash before a blank
+                end = re.search(r"/\s", rest[1:]).start() + 1
+                parts = [parts[0], rest[:end + 1], rest[end + 1:].strip()]
             if len(parts) < 3 or not parts[2].strip():
                 raise ValueError(f"{origin}: an exclusion needs a file, a line selector and a reason")
             entries.append(Exclusion(origin, parts[0], parts[1], parts[2]))
