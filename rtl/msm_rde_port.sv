@@ -362,6 +362,12 @@ module msm_rde_port
     init_done_r |-> free_count + outstanding_count == FREE_CNT_W'(IDS));
   a_return_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) return_late == '0);
+
+  c_id_pool_empty :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) init_done_r && !free_valid);
+  c_err_last_beat :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    q_pop && q_head.last && q_head.err && head_cnt != '0);
 `endif
 
 endmodule
