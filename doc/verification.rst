@@ -104,8 +104,8 @@ Exclusions
      - Generated constant table of 1,024 reciprocals, one case item per bag
        length. The tests reach the lengths they use, and every mean-pool
        result checks the entries it reads against the model.
-   * - ``msm_secded_enc.sv`` function ``h_rows``, ``msm_secded_dec.sv``
-       function ``h_cols``, ``msm_fe_fetch.sv`` function ``stream_depth``
+   * - ``msm_pkg.sv`` function ``hsiao_columns``, ``msm_fp32_mul.sv``
+       function ``tree_levels``, ``msm_fe_fetch.sv`` function ``stream_depth``
      - Constant functions evaluated at elaboration. Verilator folds them, so
        their counters never run.
    * - ``default`` arms of the state machines in ``msm_fe_job``,

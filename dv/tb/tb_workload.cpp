@@ -174,9 +174,9 @@ msm::JobDesc Workload::build_job(const JobOptions& options, const std::vector<Ta
     msm::TableDesc desc;
     desc.table = tables[t].number;
     desc.mode_raw = tables[t].mode_raw ? tables[t].mode_raw : static_cast<uint32_t>(tables[t].mode);
-    desc.offsets = alloc_host(4ull * offsets.size()) + 4 * random.below(4);
-    desc.indices = alloc_host(4ull * indices.size() + 4) + 4 * random.below(8);
-    desc.weights = alloc_host(4ull * weights.size() + 4) + 4 * random.below(8);
+    desc.offsets = alloc_host(4ull * offsets.size() + 12) + 4 * random.below(4);
+    desc.indices = alloc_host(4ull * indices.size() + 28) + 4 * random.below(8);
+    desc.weights = alloc_host(4ull * weights.size() + 28) + 4 * random.below(8);
     env_.host.memory.write(desc.offsets, offsets.data(), 4 * offsets.size());
     if (!indices.empty()) env_.host.memory.write(desc.indices, indices.data(), 4 * indices.size());
     if (!weights.empty()) env_.host.memory.write(desc.weights, weights.data(), 4 * weights.size());
