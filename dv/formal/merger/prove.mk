@@ -1,6 +1,6 @@
 # bag merger at four slots, with the adders, multipliers and RAM contents cut away
 PROVE_TASKS += merger.slots merger.order merger.accept merger.cover
-PROVE_MERGER_SOURCES := rtl/msm_merger.sv rtl/msm_merger_add.sv rtl/msm_merger_release.sv \
+PROVE_MERGER_SOURCES := rtl/msm_merger.sv rtl/msm_merger_add.sv rtl/msm_merger_release.sv rtl/common/msm_lead_zeros.sv \
                         rtl/common/msm_fifo.sv rtl/common/msm_skid.sv rtl/common/msm_ram_sp.sv \
                         rtl/common/msm_ram_1r1w.sv $(wildcard $(PROVE_DIR)/merger/*)
 
