@@ -25,7 +25,7 @@ all: lint test
 CI_JOBS ?= 4
 
 ci:
-	$(MAKE) --no-print-directory --output-sync=target -j$(CI_JOBS) lint elab test
+	$(MAKE) --no-print-directory --output-sync=target -j$(CI_JOBS) lint elab test prove
 	$(MAKE) --no-print-directory mutants MUT_JOBS=$(JOBS)
 
 lint:
