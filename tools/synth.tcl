@@ -57,7 +57,12 @@ set_reset_inputs i_rst_n
 read_rtl {*}$rtl_options {*}$sources
 read_sdc $sdc
 
-synthesize
+# the inner stages guide the equivalence check of the routed netlist
+if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 file mkdir $out_dir
 

@@ -80,3 +80,131 @@ test-sim-all: $(POPPY_TB)
 	  '$(POPPY_TB) +test={} +seed=1 +verilator+rand+reset+2 > $(POPPY_DIR)/all/{}.log 2>&1; \
 	   grep -h -E "^(PASS|FAIL) " $(POPPY_DIR)/all/{}.log'
 	$(DV_DIR)/tb/summary.sh $(POPPY_DIR)/all $(DV_DIR)/tests/known_failures.txt
+
+# layout at the reduced size: synthesis with the inner stages kept for the
+# equivalence check, then OpenROAD-flow-scripts running laypnr from the
+# config in syn/pnr, then the report reader, eqcheck and gate-level runs
+
+PNR_DIR        := $(BUILD)/pnr
+PNR_SYNTH_DIR  := $(PNR_DIR)/synth
+PNR_FLOW_DIR   := $(PNR_DIR)/flow
+PNR_EQ_DIR     := $(PNR_DIR)/eqcheck
+PNR_SIM_DIR    := $(PNR_DIR)/gatesim
+PNR_CONFIG     := syn/pnr/config.mk
+PNR_PARAMS     := NUM_BANKS=2 LANDING_BYTES=16384
+PNR_CORES      ?= 4
+PNR_NETLIST    := $(PNR_SYNTH_DIR)/msm_top.v
+PNR_VARIANT    := asap7/msm_top_reduced/base
+PNR_RESULTS    := $(PNR_FLOW_DIR)/results/$(PNR_VARIANT)
+PNR_REPORTS    := $(PNR_FLOW_DIR)/reports/$(PNR_VARIANT)
+PNR_LOGS       := $(PNR_FLOW_DIR)/logs/$(PNR_VARIANT)
+PNR_RTL        := $(filter %.sv %.v,$(shell cat $(RTL_F) 2>/dev/null))
+
+# the last stage run: finish (routed, filled and extracted) or grt (global
+# route, for a block too large to route in the time at hand)
+PNR_STAGE      ?= finish
+PNR_LAYOUT     := $(if $(filter grt,$(PNR_STAGE)),5_1_grt,6_final)
+PNR_ROUTED     := $(PNR_RESULTS)/$(PNR_LAYOUT).v
+
+PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_FLOW_DIR) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
+  SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST))
+
+# cell libraries of the slow corner, then the macros, whose file sets no unit
+PNR_LIB_DIR    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+PNR_CELL_LIBS  := $(addprefix $(PNR_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+PNR_MACRO_LIBS := $(addprefix $(PNR_LIB_DIR)/,fakeram7_2048x39.lib fakeram7_256x256.lib fakeram7_64x256.lib \
+  fakeregfile_128x64.lib fakeregfile_64x64.lib fakeregfile_32x46.lib)
+PNR_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
+PNR_EQ_WALL    ?= 5400
+PNR_SIM_TEST   ?= bf16_single_table
+PNR_SIM_SEED   ?= 1
+
+.PHONY: pnr pnr-synth pnr-flow pnr-report pnr-eqcheck pnr-gatesim pnr-gatesim-reset pnr-gatesim-test pnr-times
+
+# every check runs, and any one that fails or cannot run fails the target
+pnr: pnr-synth pnr-flow
+	$(MAKE) --no-print-directory -k pnr-report pnr-eqcheck pnr-gatesim; status=$$?; \
+	  $(MAKE) --no-print-directory pnr-times; exit $$status
+
+pnr-synth: $(PNR_NETLIST)
+
+$(PNR_NETLIST): $(PNR_RTL) $(RTL_F) syn/msm_top.sdc tools/synth.tcl
+	rm -rf $(PNR_SYNTH_DIR)
+	mkdir -p $(PNR_SYNTH_DIR)
+	set -o pipefail; SYNTH_STAGES=$(PNR_SYNTH_DIR)/stages /usr/bin/time -f 'Elapsed time: %E' $(GATESYN) tools/synth.tcl $(TOP) $(PNR_SYNTH_DIR) \
+	  syn/msm_top.sdc $(RTL_F) $(SYNTH_LIB_DIR) $(SYNTH_THREADS) $(PNR_PARAMS) 2>&1 | tee $(PNR_SYNTH_DIR)/synth.log
+	grep -h 'FLOW-04[0-6]' $(PNR_SYNTH_DIR)/synth.log >> $(PNR_SYNTH_DIR)/summary.rpt || true
+
+# a new netlist starts the layout afresh; later calls pass the copied netlist
+# with -o, or the flow would redo every stage
+pnr-flow: $(PNR_NETLIST)
+	if [ ! -e $(PNR_RESULTS)/1_2_yosys.v ] || [ $(PNR_NETLIST) -nt $(PNR_RESULTS)/1_2_yosys.v ]; then \
+	  rm -rf $(PNR_FLOW_DIR) && mkdir -p $(PNR_FLOW_DIR) && \
+	  $(PNR_FLOW) do-yosys-canonicalize do-yosys; fi
+	$(PNR_FLOW) -o $(abspath $(PNR_RESULTS))/1_2_yosys.v -o $(abspath $(PNR_RESULTS))/1_2_yosys.sdc $(PNR_STAGE)
+
+# the figures of the last stage run; a missing report or an unread line fails
+pnr-report:
+	$(PYTHON) scripts/pnr_report.py --stage $(PNR_STAGE) $(PNR_REPORTS)
+
+pnr-times:
+	$(PYTHON) scripts/pnr_report.py --times $(PNR_LOGS) $(PNR_SYNTH_DIR)/synth.log
+
+# the routed netlist against the RTL at the reduced size; eqcheck wants its
+# inputs one folder below the folder it runs in, and no links
+pnr-eqcheck: $(PNR_ROUTED)
+	rm -rf $(PNR_EQ_DIR)
+	mkdir -p $(PNR_EQ_DIR)/in
+	set -o pipefail; $(GATESYN) ref --top $(TOP) $(addprefix --lib ,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)) \
+	  --ignore-assertions --findings $(PNR_EQ_DIR)/in/findings.txt -o $(PNR_EQ_DIR)/in/ref.v \
+	  $(addprefix -G,$(PNR_PARAMS)) -f $(RTL_F) 2>&1 | tee $(PNR_EQ_DIR)/ref.log
+	cp $(PNR_ROUTED) $(PNR_EQ_DIR)/in/net.v
+	cp -r $(PNR_SYNTH_DIR)/stages $(PNR_EQ_DIR)/in/stages
+	{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(TOP)'"; \
+	  echo "verilog_design2_top: '$(TOP)'"; \
+	  echo "liberty_files: [$$(echo $(PNR_CELL_LIBS) $(PNR_MACRO_LIBS) | sed "s/\([^ ]*\)/'\1'/g; s/ /, /g")]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: dont_care"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['i_clk']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "report_json: 'report.json'"; \
+	  echo "log_file: 'eqcheck.log'"; \
+	  echo "threads: $(PNR_CORES)"; \
+	  echo "budget_wall_s: $(PNR_EQ_WALL)"; } > $(PNR_EQ_DIR)/job.yaml
+	cd $(PNR_EQ_DIR) && set -o pipefail && $(EQCHECK) --config job.yaml 2>&1 | tee run.log; \
+	  status=$$?; case $$status in \
+	    0) echo "PASS equivalence: routed netlist equals the RTL";; \
+	    1) echo "FAIL equivalence: routed netlist differs from the RTL";; \
+	    2) echo "FAIL equivalence: no answer within the budget";; \
+	    *) echo "FAIL equivalence: the check did not run (exit $$status)";; \
+	  esac; exit $$status
+
+# gate-level runs of the routed netlist with the kit's cell models and the
+# project's macro models: four-state from unknown values through reset, then
+# the directed test in the two-state harness from random register values
+pnr-gatesim: pnr-gatesim-reset pnr-gatesim-test
+
+pnr-gatesim-reset: $(PNR_ROUTED)
+	mkdir -p $(PNR_SIM_DIR)
+	set -o pipefail; $(POPPY) sim -nospecify --timescale 1ns/1ps rtl/msm_pkg.sv $(PNR_ROUTED) \
+	  $(PNR_CELL_MODELS) $(shell cat $(MACROS_F)) dv/gate/tb_gate_reset.sv --top tb_gate_reset \
+	  2>&1 | tee $(PNR_SIM_DIR)/reset.log
+	grep -q '^PASS gate reset' $(PNR_SIM_DIR)/reset.log
+
+$(PNR_SIM_DIR)/obj/tb: $(PNR_ROUTED) $(DV_MODEL_SRC) $(DV_TB_SRC) $(DV_HEADERS)
+	mkdir -p $(PNR_SIM_DIR)
+	$(POPPY) verilate $(DV_VERILATOR_FLAGS) -CFLAGS "$(DV_REDUCED_DEFINES)" -Mdir $(PNR_SIM_DIR)/obj -o tb \
+	  $(PNR_ROUTED) $(PNR_CELL_MODELS) $(shell cat $(MACROS_F)) $(abspath $(DV_TB_SRC) $(DV_MODEL_SRC)) \
+	  > $(PNR_SIM_DIR)/build.log 2>&1 || { tail -40 $(PNR_SIM_DIR)/build.log; exit 1; }
+
+pnr-gatesim-test: $(PNR_SIM_DIR)/obj/tb
+	set -o pipefail; $(PNR_SIM_DIR)/obj/tb +test=$(PNR_SIM_TEST) +seed=$(PNR_SIM_SEED) +verilator+rand+reset+2 \
+	  2>&1 | tee $(PNR_SIM_DIR)/$(PNR_SIM_TEST).log
+	grep -q '^PASS $(PNR_SIM_TEST) ' $(PNR_SIM_DIR)/$(PNR_SIM_TEST).log
