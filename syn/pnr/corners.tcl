@@ -1,0 +1,51 @@
+# per-corner timing, size and macro figures of the loaded layout, written
+# beside the flow's own reports as the reports of the given stage
+
+proc write_layout_summary {stage} {
+  set file_name [file join $::env(REPORTS_DIR) ${stage}_summary.rpt]
+  set channel [open $file_name w]
+
+  # setup at every corner, hold at every corner
+  foreach corner $::env(CORNERS) {
+    puts $channel [format "setup_slack %s %.2f" $corner [worst_slack -max -corner $corner]]
+    puts $channel [format "setup_tns %s %.2f" $corner [total_negative_slack -max -corner $corner]]
+    puts $channel [format "hold_slack %s %.2f" $corner [worst_slack -min -corner $corner]]
+    puts $channel [format "hold_tns %s %.2f" $corner [total_negative_slack -min -corner $corner]]
+  }
+
+  # core area and the share that cells and macros take
+  set block [ord::get_db_block]
+  set core [$block getCoreArea]
+  set to_microns [expr {1.0 / [$block getDbUnitsPerMicron]}]
+  set core_area [expr {[$core dx] * $to_microns * [$core dy] * $to_microns}]
+  set cell_area 0.0
+  set macro_count 0
+  set cell_count 0
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    if {[$master isFiller]} {
+      continue
+    }
+    set cell_area [expr {$cell_area + [$master getWidth] * $to_microns * [$master getHeight] * $to_microns}]
+    if {[$master isBlock]} {
+      incr macro_count
+    } else {
+      incr cell_count
+    }
+  }
+  puts $channel [format "core_area_um2 %.1f" $core_area]
+  puts $channel [format "cell_area_um2 %.1f" $cell_area]
+  puts $channel [format "utilization_percent %.1f" [expr {100.0 * $cell_area / $core_area}]]
+  puts $channel "macro_count $macro_count"
+  puts $channel "cell_count $cell_count"
+  close $channel
+
+  # the worst paths at each corner for the record
+  set paths_name [file join $::env(REPORTS_DIR) ${stage}_paths.rpt]
+  foreach corner $::env(CORNERS) {
+    report_checks -path_delay max -scenes $corner -group_path_count 10 -format end >> $paths_name
+    report_checks -path_delay min -scenes $corner -group_path_count 10 -format end >> $paths_name
+    report_checks -path_delay max -scenes $corner -fields {slew cap fanout} >> $paths_name
+    report_checks -path_delay min -scenes $corner -fields {slew cap fanout} >> $paths_name
+  }
+}

@@ -1,0 +1,3 @@
+# after the final extraction: figures from the routed layout
+source [file join [file dirname [info script]] corners.tcl]
+write_layout_summary 6_final
