@@ -52,7 +52,13 @@ if {[info exists env(SYNTH_MEMORY_BITS)]} {
   set_memory_limit $env(SYNTH_MEMORY_BITS)
 }
 
-set_design_rules -same_polarity
+# eqcheck pairs every macro of the reference at its pins, so a build that it
+# checks keeps the macros whose outputs synthesis finds unobserved
+if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
+  set_design_rules -same_polarity -keep_macros
+} else {
+  set_design_rules -same_polarity
+}
 set_reset_inputs i_rst_n
 read_rtl {*}$rtl_options {*}$sources
 read_sdc $sdc

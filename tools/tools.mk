@@ -119,6 +119,7 @@ PNR_MACRO_LIBS := $(addprefix $(PNR_LIB_DIR)/,fakeram7_2048x39.lib fakeram7_256x
   fakeregfile_128x64.lib fakeregfile_64x64.lib fakeregfile_32x46.lib)
 PNR_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
 PNR_EQ_WALL    ?= 5400
+PNR_EQ_RSS     ?= 8
 PNR_SIM_TEST   ?= bf16_single_table
 PNR_SIM_SEED   ?= 1
 
@@ -177,7 +178,8 @@ pnr-eqcheck: $(PNR_ROUTED)
 	  echo "report_json: 'report.json'"; \
 	  echo "log_file: 'eqcheck.log'"; \
 	  echo "threads: $(PNR_CORES)"; \
-	  echo "budget_wall_s: $(PNR_EQ_WALL)"; } > $(PNR_EQ_DIR)/job.yaml
+	  echo "budget_wall_s: $(PNR_EQ_WALL)"; \
+	  echo "budget_rss_gb: $(PNR_EQ_RSS)"; } > $(PNR_EQ_DIR)/job.yaml
 	cd $(PNR_EQ_DIR) && set -o pipefail && $(EQCHECK) --config job.yaml 2>&1 | tee run.log; \
 	  status=$$?; case $$status in \
 	    0) echo "PASS equivalence: routed netlist equals the RTL";; \
