@@ -112,6 +112,8 @@ def report_times(logs, synthesis_log):
                 seconds = (seconds or 0) + 3600 * hours + 60 * int(match.group(2)) + float(match.group(3))
         if seconds is not None:
             rows.append((path.stem, seconds))
+        elif path == synthesis_log:
+            raise ReportError(f"{path}: no run time")
     if len(rows) < 2:
         raise ReportError(f"no stage times in {logs}")
     for name, seconds in rows:
