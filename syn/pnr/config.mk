@@ -43,6 +43,10 @@ export GPL_TIMING_DRIVEN = 0
 export TNS_END_PERCENT   = 10
 export SKIP_LAST_GASP    = 1
 
+# global route keeps the netlist that clock-tree repair left, because a second
+# repair pass over the whole block outlasts the run
+export SKIP_INCREMENTAL_REPAIR = 1
+
 # per-corner figures after global route and after the final extraction
 export POST_GLOBAL_ROUTE_TCL = $(PNR_CONFIG_DIR)/grt_hook.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)/final_hook.tcl
