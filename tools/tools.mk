@@ -100,10 +100,10 @@ PNR_REPORTS    := $(PNR_FLOW_DIR)/reports/$(PNR_VARIANT)
 PNR_LOGS       := $(PNR_FLOW_DIR)/logs/$(PNR_VARIANT)
 PNR_RTL        := $(filter %.sv %.v,$(shell cat $(RTL_F) 2>/dev/null))
 
-# the last stage run: finish (routed, filled and extracted) or grt (global
-# route, for a block too large to route in the time at hand)
+# the last stage run: finish (routed, filled and extracted), or grt, cts or
+# place for a block too large to route in the time at hand
 PNR_STAGE      ?= finish
-PNR_LAYOUT     := $(if $(filter grt,$(PNR_STAGE)),5_1_grt,6_final)
+PNR_LAYOUT     := $(or $(word 2,$(subst :, ,$(filter $(PNR_STAGE):%,place:3_place cts:4_cts grt:5_1_grt finish:6_final))),6_final)
 PNR_ROUTED     := $(PNR_RESULTS)/$(PNR_LAYOUT).v
 
 PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_FLOW_DIR) -f $(FLOW_HOME)/Makefile \
@@ -146,6 +146,8 @@ pnr-flow: $(PNR_NETLIST)
 	  rm -rf $(PNR_FLOW_DIR) && mkdir -p $(PNR_FLOW_DIR) && \
 	  $(PNR_FLOW) do-yosys-canonicalize do-yosys; fi
 	$(PNR_FLOW) -o $(abspath $(PNR_RESULTS))/1_2_yosys.v -o $(abspath $(PNR_RESULTS))/1_2_yosys.sdc $(PNR_STAGE)
+	$(if $(filter place cts,$(PNR_STAGE)),$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr/stage_report.tcl) \
+	  PNR_REPORT_STAGE=$(PNR_LAYOUT))
 
 # the figures of the last stage run; a missing report or an unread line fails
 pnr-report:
