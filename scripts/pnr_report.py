@@ -22,7 +22,7 @@ DRC_LINES = (
 
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)")
 
-STAGE_FILES = {"grt": "5_1_grt", "finish": "6_final"}
+STAGE_FILES = {"place": "3_place", "cts": "4_cts", "grt": "5_1_grt", "finish": "6_final"}
 
 
 class ReportError(Exception):
@@ -95,7 +95,7 @@ def report_stage(reports, stage):
         if violations:
             failures.append(f"{violations} router violations")
     else:
-        failures.append("no router violation count, because the flow stopped before detailed route")
+        failures.append(f"no router violation count, because the flow stopped at {stage}")
     return failures
 
 
