@@ -140,12 +140,13 @@ $(PNR_NETLIST): $(PNR_RTL) $(RTL_F) syn/msm_top.sdc tools/synth.tcl
 	grep -h 'FLOW-04[0-6]' $(PNR_SYNTH_DIR)/synth.log >> $(PNR_SYNTH_DIR)/summary.rpt || true
 
 # a new netlist starts the layout afresh; later calls pass the copied netlist
-# with -o, or the flow would redo every stage
+# with -o, or the flow would redo every stage. The flow's make names its
+# targets relative to its own folder, so -o must too.
 pnr-flow: $(PNR_NETLIST)
 	if [ ! -e $(PNR_RESULTS)/1_2_yosys.v ] || [ $(PNR_NETLIST) -nt $(PNR_RESULTS)/1_2_yosys.v ]; then \
 	  rm -rf $(PNR_FLOW_DIR) && mkdir -p $(PNR_FLOW_DIR) && \
 	  $(PNR_FLOW) do-yosys-canonicalize do-yosys; fi
-	$(PNR_FLOW) -o $(abspath $(PNR_RESULTS))/1_2_yosys.v -o $(abspath $(PNR_RESULTS))/1_2_yosys.sdc $(PNR_STAGE)
+	$(PNR_FLOW) -o results/$(PNR_VARIANT)/1_2_yosys.v -o results/$(PNR_VARIANT)/1_2_yosys.sdc $(PNR_STAGE)
 	$(if $(filter place cts,$(PNR_STAGE)),$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr/stage_report.tcl) \
 	  PNR_REPORT_STAGE=$(PNR_LAYOUT))
 
