@@ -13,11 +13,13 @@ SUMMARY_LINE = re.compile(
     r"|^(?P<figure>core_area_um2|cell_area_um2|utilization_percent|macro_count|cell_count) (?P<number>\d+(\.\d+)?)$"
 )
 
+NUMBER = r"\s*-?[\d.]+\s*"
 DRC_LINES = (
     re.compile(r"^violation type: .+$"),
     re.compile(r"^\s+srcs:.*$"),
+    re.compile(r"^\s+comment:.*$"),
     re.compile(r"^\s+congestion information:.*$"),
-    re.compile(r"^\s+bbox = \( -?[\d.]+, -?[\d.]+ \) - \( -?[\d.]+, -?[\d.]+ \) on Layer \S+$"),
+    re.compile(rf"^\s+bbox = \({NUMBER},{NUMBER}\) - \({NUMBER},{NUMBER}\) on Layer \S+$"),
 )
 
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)")
