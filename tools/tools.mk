@@ -187,7 +187,7 @@ pnr-eqcheck: $(PNR_ROUTED)
 	  status=$$?; case $$status in \
 	    0) echo "PASS equivalence: routed netlist equals the RTL";; \
 	    1) echo "FAIL equivalence: routed netlist differs from the RTL";; \
-	    2) echo "FAIL equivalence: no answer within the budget";; \
+	    2) echo "FAIL equivalence: no answer (inconclusive, or out of budget), see $(PNR_EQ_DIR)/run.log";; \
 	    *) echo "FAIL equivalence: the check did not run (exit $$status)";; \
 	  esac; exit $$status
 
