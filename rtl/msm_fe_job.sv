@@ -428,6 +428,9 @@ module msm_fe_job
     o_job_ready && i_job_valid |=> state_r == ST_REPORT);
   a_half_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_walk_valid |-> !half_busy_r[half_r]);
+  a_list_half_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_desc_we |-> !half_busy_r[o_desc_addr[TABLE_W]]);
 `endif
 
 endmodule

@@ -272,7 +272,8 @@ module msm_fe_offs
       batch_r      <= i_job_batch;
       tables_r     <= i_job_tables;
       half_r       <= i_job_half;
-      last_round_r <= ROUND_W'((i_job_batch + BATCH_W'(15)) >> 4);
+      // rounded up from the upper bits, because B + 15 overflows at the largest batches
+      last_round_r <= ROUND_W'(i_job_batch[BATCH_W-1:4]) + ROUND_W'(i_job_batch[3:0] != '0);
     end
     if (rd_issue) begin
       o1_round_r     <= round_r;
@@ -351,6 +352,10 @@ module msm_fe_offs
   a_late_round_own_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_req_valid && o2_round_r >= ROUND_W'(2) |-> walk_half_r == half_r);
+  a_last_round :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_RUN |-> (ROUND_W + 4)'({last_round_r, 4'd0}) >= (ROUND_W + 4)'(batch_r) &&
+        (ROUND_W + 4)'({last_round_r, 4'd0}) < (ROUND_W + 4)'(batch_r) + (ROUND_W + 4)'(16));
   a_job_end_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     expect_push && expect_push_data.job_end |-> expect_push_data.round_end);
