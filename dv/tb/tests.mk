@@ -27,7 +27,7 @@ DV_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -ffp-contract=off
 DV_MODEL_SRC := $(addprefix $(DV_DIR)/model/,msm_fp.cpp msm_memory.cpp msm_model.cpp msm_regs_model.cpp \
 	msm_sched_model.cpp msm_spec.cpp)
 DV_TB_SRC := $(addprefix $(DV_DIR)/tb/,tb_main.cpp tb_env.cpp tb_workload.cpp tb_scenario.cpp tb_tests.cpp \
-	tb_tests_jobs.cpp)
+	tb_tests_jobs.cpp tb_tests_review.cpp)
 DV_HEADERS := $(wildcard $(DV_DIR)/model/*.h $(DV_DIR)/tb/*.h)
 
 DV_VERILATOR_FLAGS := --cc --exe --build --assert -Wno-fatal --x-assign unique --x-initial unique \
