@@ -149,7 +149,8 @@ module msm_fe_job
     end
   end
 
-  assign o_req_valid = state_r == ST_FETCH && req_left_r != '0;
+  // no list request once the offer is withdrawn, so none goes out after a stop's response
+  assign o_req_valid = state_r == ST_FETCH && req_left_r != '0 && i_job_valid;
   assign o_req_addr = {req_line_r, 6'd0};
   assign o_req_beats = burst;
 
@@ -428,6 +429,8 @@ module msm_fe_job
     o_job_ready && i_job_valid |=> state_r == ST_REPORT);
   a_half_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_walk_valid |-> !half_busy_r[half_r]);
+  a_list_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid |-> i_job_valid);
   a_list_half_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_desc_we |-> !half_busy_r[o_desc_addr[TABLE_W]]);
