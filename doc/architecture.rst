@@ -82,11 +82,32 @@ the next while the previous one drains. For the job on offer it checks ``T``,
 reads the whole table list into one half of the table-descriptor RAM, and
 looks up the meta of every listed table in the job's copy. Only then does it
 take the job and send the job record to the output stage, either with
-``vectors = B * T`` or with the abort cause. The list of the next job is read
-while the bags of the current one are walked, into the half that the job
-two back has left. If the offer is withdrawn first (stop or enable low), the
-front end waits for the list beats it has asked for, discards them and
-leaves the job in the ring.
+``vectors = B * T`` or with the abort cause. If the offer is withdrawn first
+(stop or enable low), the front end waits for the list beats it has asked
+for and for their lookups, discards them and leaves the job in the ring. No
+list read starts while the offer is withdrawn. When the offer returns, the
+list is read and checked again from its first descriptor, so the job runs
+with the list as it is in memory at that time.
+
+The table-descriptor RAM and the offsets-address RAM each have two halves of
+256 entries, so a half holds the list of the largest ``T``. Halves are handed
+out in turn to walked jobs only, that is jobs that pass the check with ``B``
+of at least 1. A job that is aborted, or has ``B`` = 0, gets no half. Its list
+(if it is read) goes into the half that the next walked job will use, and the
+halves and the job number below do not advance for it. The list of the next
+job therefore goes into the half of the walked job before the current one,
+and is read while the bags of the current job are walked. A half is released
+when the bag walk reads the offsets of the last bag of its job, because every
+earlier bag has read its descriptor and offsets by then. The offsets fetch
+may still be passing over unneeded lines of that job, but it has finished
+before the job in between is handed on, which comes before the next list is
+read. Until the half is released, the next job waits at intake with no read
+of its list issued, however long the walk of the job two back is held up by
+a full bag queue or output backpressure. While a
+list is read, its writes take the RAM port and the descriptor reads of the
+walk wait one cycle for each. Its table lookups take the placement lookup
+port ahead of the bag lookups, so a list of 256 tables holds the bag lookups
+back for at most one cycle per list beat.
 
 The host manager keeps four in-order read streams, one ID each (table list,
 offsets, indices, weights). A stream issues a read only when its buffer has
@@ -95,17 +116,31 @@ never block another. Each bag's indices, and its weights in
 weighted-sum mode, come as one or two bursts (two when the bag crosses a
 4 KB page).
 
-Offsets are fetched one line per table at a time, in rounds of 16 samples,
-into two banks by round parity. Each bank has a half per job, so the offsets
-fetch runs up to one job ahead of the bag walk and the next job's first
-offsets are in place when the walk reaches it. The fetch takes a job as soon as it has asked for every line
-of the previous one. Rounds 0 and 1 go out at once, and a later round only
-once the walk of its own job has left the line two rounds back. The bag walk
-takes the next job as soon as it has read the last descriptor of the current
-one. Every walk entry carries its job's tag, copy, output format, half and a
-three-bit job number, and a bag is walked once the offsets fetch has landed
-its end offset, which it tells by comparing the job numbers and then the
-round and table position.
+Offsets are fetched one 64-byte line per table at a time, round by round.
+Round ``r`` of a table is line ``r`` of its offsets array, counted from the
+line that holds ``offsets[0]``. An array may start at any word ``w0`` of its
+first line (0 to 15), so a round covers 16 offsets words but not, in general,
+16 samples. Bag ``(s, t)`` reads words ``w0 + s`` and ``w0 + s + 1`` of the
+array of table ``t``. The two lie in one line or in consecutive rounds, and
+both are read in one cycle, one from each of the two banks into which lines
+are written by round parity. Table ``t`` needs lines 0 to ``(w0 + B) / 16``
+(rounded down). The fetch walks ``ceil(B / 16) + 1`` rounds over every table
+and passes over each line that its table does not need.
+
+Each bank has a half per job, so the offsets fetch runs up to one job ahead
+of the bag walk and the next job's first offsets are in place when the walk
+reaches it. The fetch takes a job once it has asked for every line of the
+previous one. Rounds 0 and 1 go out at once, into the job's own half, which
+the walked job two back has released. A later round ``r`` of table ``t`` goes
+out only once the walk is on the same job and has left line ``r - 2`` of that
+table, which the fetch tells from the table's own ``w0`` and the sample of
+the latest bag walked. The bag walk takes the next job as soon as it has read
+the last descriptor of the current one. Every walk entry carries its job's
+tag, copy, output format, half and a three-bit job number, and a bag is
+walked once the offsets fetch has landed the line of its end offset, which it
+tells by comparing the job numbers and then the round and table position.
+Lines land in job, round and table-list order, so the line of its start
+offset has landed too.
 
 For each bag the front end reads the table's map word once into one of four
 map slots, so lookups for the next bags overlap the current one. It compares

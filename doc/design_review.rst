@@ -170,3 +170,78 @@ their make target. Runs marked planned do not exist yet.
      - A job with ``B`` = 0 completes successfully, in order, with no output.
        A job with ``T`` outside 1 to 256 is aborted with ``table_bad``.
      - Top-level ``batch_zero`` and ``tables_zero``.
+   * - 15
+     - A long job is followed by a short one and another long one. Output
+       backpressure holds the long job's last bags in the walk queue while
+       the short job is taken and the list and first offsets rounds of the
+       third are read. If the third job's list and offsets went into the
+       first job's half at that point, its last bags would read the wrong
+       descriptors and offsets.
+     - high
+     - None needed. A half is released only when the walk reads the offsets
+       of its job's last bag, and the next list read waits at intake until
+       then. The offsets of the third job go out only after it reaches the
+       walk, which is later. Job front end in the architecture now says
+       when a half is released, and an assertion checks that no list is
+       written into a half in use.
+     - Top-level ``review_half_reuse``.
+   * - 16
+     - Offsets arrays start at different words of their first line (0, 1, 8,
+       15 and others). Offsets are described as fetched in rounds of 16
+       samples, so a bag whose two offsets lie in two lines would be walked
+       once the first line has landed, and a round released after 16
+       samples would overwrite a line still needed.
+     - high
+     - None needed. Rounds are lines of each table's array, and a bag waits
+       for the line of its end offset and reads both lines in one cycle. A
+       round is released from the table's own starting word. Job front end
+       in the architecture now says so. The round count overflowed for
+       ``B`` above 16,777,200 and is now rounded up without the carry.
+     - Top-level ``review_unaligned_offsets``.
+   * - 17
+     - A long job is followed by a job aborted at its check (unconfigured
+       table, table-list error, ``T`` = 0) or by jobs of ``B`` = 0, then by
+       two good jobs. If halves and job numbers advanced for every ring
+       entry, the first good job would take the half of the long job still
+       being walked, and the walk would wait on the wrong job number.
+     - high
+     - None needed. Halves and job numbers advance only for jobs that are
+       walked. An aborted job reads its list into the half of the next
+       walked job. Job front end in the architecture now says so.
+     - Top-level ``review_abort_between``.
+   * - 18
+     - Three jobs of ``T`` = 256 with different lists, each list read while
+       the job before is walked. A half must hold 256 descriptors, and the
+       256 list writes and table lookups meet the running job's descriptor
+       reads and bag lookups.
+     - medium
+     - None needed. Each half holds 256 descriptors. Descriptor reads wait
+       one cycle per list write, and a check lookup holds the bag lookups
+       back one cycle, so the running job is delayed but never reads another
+       job's entry. Job front end in the architecture now says so.
+     - Top-level ``review_max_tables_overlap``.
+   * - 19
+     - ``CTRL.stop`` is 1 and ``STATUS.halted`` reads 1. Software queues a
+       job and resets the block alone. Job ring in the interface let the
+       engine read the table list of a job not taken, so a read could be
+       outstanding at the reset and its response land after it.
+     - high
+     - None needed for the case. No table-list read starts while intake is
+       closed, so ``halted`` stays 1. A list request could still go out in
+       the cycle in which the stop took effect and is now held back with the
+       offer. Job ring and STATUS in the interface now state the rule.
+     - Top-level ``review_stopped_prod``, with an access on the register
+       and load ports in the first cycle after the reset.
+   * - 20
+     - ``CTRL.stop`` is set while the table list of job K is read, and K's
+       first descriptor names a table with ``D`` = 0. Once halted, software
+       rewrites the descriptor and clears the stop. Nothing said whether K
+       runs with the list checked before the stop or with the new one, nor
+       when software may change a table list.
+     - medium
+     - None needed. A job not taken has its whole list read and checked
+       again when intake reopens, so K runs with the new list. Job ring in
+       the interface now states this, and that a job's table list and CSR
+       arrays must not change from its ``RING_PROD`` write until it
+       completes unless it is not taken while the block is halted.
+     - Top-level ``review_list_rewrite``.

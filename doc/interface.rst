@@ -201,8 +201,17 @@ done. The outcome of a job (aborted or not) is decided when it is taken. If
 intake closes before then, because ``CTRL.stop`` is set or ``CTRL.enable``
 is cleared, the job is not taken. Its table-list reads already issued
 complete and their data is discarded, it writes no error-log entry and no
-vector, and it stays in the ring. Its table list is read again when intake
-reopens. Only table-list reads are made for a job that is not taken.
+vector, and it stays in the ring. Only table-list reads are made for a job
+that is not taken, and none is issued while intake is closed. When intake
+reopens, the whole table list is read and checked again, and the job's
+outcome and vectors follow that read alone.
+
+From the ``RING_PROD`` write that hands a job to the engine until the job
+completes, software must not change the job's table list or CSR arrays. The
+one exception is a job not yet taken while ``CTRL.stop`` is 1 and
+``STATUS.halted`` reads 1. No read for it is then in progress or can start,
+so software may rewrite its table list and CSR arrays before it clears
+``CTRL.stop``, and the job runs with the new contents.
 
 Job descriptor
 --------------
@@ -872,8 +881,11 @@ STATUS
      - ``CTRL.stop`` is 1 and ``idle`` is 1; the block may then be reset alone
 
 Jobs waiting in the ring but not taken do not clear ``idle``, except that
-``idle`` stays 0 until every table-list read issued for a job not taken has
-completed.
+``idle`` reads 0 while intake is open and the table list of such a job is
+being read or checked, and stays 0 until every table-list read issued for it
+has completed. While ``CTRL.stop`` is 1 no table-list read starts, so
+``RING_PROD`` writes made after ``halted`` reads 1 leave ``idle`` and
+``halted`` at 1, and the block may still be reset alone.
 
 RING_PROD and RING_CONS
 -----------------------
@@ -1200,8 +1212,8 @@ Concurrent requests
        command has completed
    * - ``CTRL.stop`` and a job being taken
      - a job taken before the write response completes normally; no job is
-       taken after it; a job whose table list is being read is not taken and
-       stays in the ring
+       taken after it; a job whose table list is being read is not taken,
+       stays in the ring and has its list read again when intake reopens
    * - two jobs back to back
      - job ``j + 1`` may be read and processed while ``j`` drains; vectors and
        completions keep job order
