@@ -78,10 +78,10 @@ Job front end (``msm_frontend``)
 --------------------------------
 
 The front end takes one job at a time from the register unit and may take
-the next while the previous one drains. For the job on offer it checks ``T``,
-reads the whole table list into one half of the table-descriptor RAM, and
-looks up the meta of every listed table in the job's copy. Only then does it
-take the job and send the job record to the output stage, either with
+the next while the previous one drains. For the job on offer it checks ``T``
+and ``B``. Unless ``T`` is outside 1 to 256 or ``B`` is 0, it then reads the
+whole table list into one half of the table-descriptor RAM and looks up the
+meta of every listed table in the job's copy. Only then does it take the job and send the job record to the output stage, either with
 ``vectors = B * T`` or with the abort cause. If the offer is withdrawn first
 (stop or enable low), the front end waits for the list beats it has asked
 for and for their lookups, discards them and leaves the job in the ring. No
@@ -139,8 +139,12 @@ the last descriptor of the current one. Every walk entry carries its job's
 tag, copy, output format, half and a three-bit job number, and a bag is
 walked once the offsets fetch has landed the line of its end offset, which it
 tells by comparing the job numbers and then the round and table position.
-Lines land in job, round and table-list order, so the line of its start
-offset has landed too.
+Lines are asked for and land strictly in job, round and table-list order. A
+line that waits for its walk holds back every later line, also those of
+tables whose arrays start later in their lines and that the walk has already
+left, so a landed position compared as round and table position is exact.
+The line of a bag's start offset lies at or before that of its end offset,
+so it has landed too.
 
 For each bag the front end reads the table's map word once into one of four
 map slots, so lookups for the next bags overlap the current one. It compares

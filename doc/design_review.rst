@@ -171,77 +171,85 @@ their make target. Runs marked planned do not exist yet.
        A job with ``T`` outside 1 to 256 is aborted with ``table_bad``.
      - Top-level ``batch_zero`` and ``tables_zero``.
    * - 15
-     - A long job is followed by a short one and another long one. Output
-       backpressure holds the long job's last bags in the walk queue while
-       the short job is taken and the list and first offsets rounds of the
-       third are read. If the third job's list and offsets went into the
-       first job's half at that point, its last bags would read the wrong
-       descriptors and offsets.
+     - Jobs A (``T`` = 4, ``B`` = 512), B (``B`` = 8) and C (``B`` = 512)
+       are queued together, and the stream sink holds ``tready`` low while
+       A's last samples are walked. If the walk freed A's descriptor half
+       when it read A's last descriptor and took B, C's list and its offsets
+       rounds 0 and 1 would be written over A's half while A's last walk
+       entries still wait for their offsets, and those bags would read C's
+       offsets with no error flagged.
      - high
-     - None needed. A half is released only when the walk reads the offsets
-       of its job's last bag, and the next list read waits at intake until
-       then. The offsets of the third job go out only after it reaches the
-       walk, which is later. Job front end in the architecture now says
-       when a half is released, and an assertion checks that no list is
-       written into a half in use.
+     - None needed. A half is freed only when the walk reads the offsets of
+       the last bag of the job that holds it, and C's list read waits at
+       intake until then. C reaches the offsets fetch only after that, so its
+       rounds 0 and 1 wait too. Misima-EGR architecture, Job front end,
+       now gives the rule, and an assertion checks that no list is written
+       into a half in use.
      - Top-level ``review_half_reuse``.
    * - 16
-     - Offsets arrays start at different words of their first line (0, 1, 8,
-       15 and others). Offsets are described as fetched in rounds of 16
-       samples, so a bag whose two offsets lie in two lines would be walked
-       once the first line has landed, and a round released after 16
-       samples would overwrite a line still needed.
+     - Offsets arrays start at different words of their lines, for example
+       table 0 at word 0 and table 1 at word 15 with ``B`` = 64. Table 1
+       leaves its line 0 after bag (0, 1) and table 0 only after bag (15, 0).
+       If round 2 of table 1 were asked for and landed before round 2 of
+       table 0, the landed position compared as round and table position
+       would pass bag (31, 0), which would read table 0's old round-0 line as
+       ``offsets[32]``.
      - high
-     - None needed. Rounds are lines of each table's array, and a bag waits
-       for the line of its end offset and reads both lines in one cycle. A
-       round is released from the table's own starting word. Job front end
-       in the architecture now says so. The round count overflowed for
-       ``B`` above 16,777,200 and is now rounded up without the carry.
+     - None needed. Lines are asked for and land strictly in round and
+       table-list order, and a line waiting for its walk holds back every
+       later line, so the compare is exact. Misima-EGR architecture, Job
+       front end, now says so and defines a round as a line of each
+       array. The round count overflowed for ``B`` above 16,777,200 and is
+       now rounded up without the carry.
      - Top-level ``review_unaligned_offsets``.
    * - 17
-     - A long job is followed by a job aborted at its check (unconfigured
-       table, table-list error, ``T`` = 0) or by jobs of ``B`` = 0, then by
-       two good jobs. If halves and job numbers advanced for every ring
-       entry, the first good job would take the half of the long job still
-       being walked, and the walk would wait on the wrong job number.
-     - high
-     - None needed. Halves and job numbers advance only for jobs that are
-       walked. An aborted job reads its list into the half of the next
-       walked job. Job front end in the architecture now says so.
-     - Top-level ``review_abort_between``.
-   * - 18
-     - Three jobs of ``T`` = 256 with different lists, each list read while
-       the job before is walked. A half must hold 256 descriptors, and the
-       256 list writes and table lookups meet the running job's descriptor
-       reads and bag lookups.
+     - A long job A, then a job X aborted at its check (``table_bad`` or
+       ``tlist_resp``, its list read into a half), then good jobs C and D.
+       Read literally, D's list goes into the half that the job two back
+       left, which is X, and only the walk frees a half, so D is never taken.
+       The documents also left open whether jobs with ``T`` invalid or
+       ``B`` = 0 hold a half or a job number, and had every job read its
+       table list.
      - medium
-     - None needed. Each half holds 256 descriptors. Descriptor reads wait
-       one cycle per list write, and a check lookup holds the bag lookups
-       back one cycle, so the running job is delayed but never reads another
-       job's entry. Job front end in the architecture now says so.
+     - None needed. Halves and job numbers go only to walked jobs. An
+       aborted job reads its list into the half that the next walked job
+       will use and holds nothing, and a job with ``T`` invalid or ``B`` = 0
+       reads no list. Misima-EGR architecture, Job front end, now says so.
+     - Top-level ``review_abort_between``, with X as ``table_bad``,
+       ``tlist_resp``, ``T`` = 0 and three jobs of ``B`` = 0.
+   * - 18
+     - Two jobs of ``T`` = 256, the second list read while the first job is
+       walked. The RAM table once gave the table descriptors as 256 x 512,
+       which split in two halves holds only 128 descriptors per half.
+     - low
+     - None needed. The descriptor and offsets-address arrays have two
+       halves of 256 entries each (512 x 106 and 512 x 46), as Misima-EGR
+       architecture, RAMs, lists them.
      - Top-level ``review_max_tables_overlap``.
    * - 19
-     - ``CTRL.stop`` is 1 and ``STATUS.halted`` reads 1. Software queues a
-       job and resets the block alone. Job ring in the interface let the
-       engine read the table list of a job not taken, so a read could be
-       outstanding at the reset and its response land after it.
-     - high
-     - None needed for the case. No table-list read starts while intake is
-       closed, so ``halted`` stays 1. A list request could still go out in
-       the cycle in which the stop took effect and is now held back with the
-       offer. Job ring and STATUS in the interface now state the rule.
-     - Top-level ``review_stopped_prod``, with an access on the register
-       and load ports in the first cycle after the reset.
+     - ``CTRL.stop`` is 1 and ``STATUS.halted`` reads 1. Software advances
+       ``RING_PROD`` and resets the block alone. The interface forbade only
+       taking a job while stopped, so an engine could start the new job's
+       table-list read and leave it outstanding across the reset.
+     - low
+     - No table-list read starts while intake is closed. A list request
+       could still be accepted in the cycle in which a stop took effect and
+       is now held back with the offer. Misima-EGR interface, CTRL and
+       STATUS, now state the rule from the write response on.
+     - Top-level ``review_stopped_prod``: no host read for 2,000 cycles, then
+       the reset and an access in the first cycle after it.
    * - 20
-     - ``CTRL.stop`` is set while the table list of job K is read, and K's
-       first descriptor names a table with ``D`` = 0. Once halted, software
-       rewrites the descriptor and clears the stop. Nothing said whether K
-       runs with the list checked before the stop or with the new one, nor
-       when software may change a table list.
-     - medium
-     - None needed. A job not taken has its whole list read and checked
-       again when intake reopens, so K runs with the new list. Job ring in
-       the interface now states this, and that a job's table list and CSR
-       arrays must not change from its ``RING_PROD`` write until it
-       completes unless it is not taken while the block is halted.
-     - Top-level ``review_list_rewrite``.
+     - Stop is set while job K's table list is read. Software cannot tell
+       before ``halted`` whether K was taken, and if it rewrites K's list
+       (for example to fix a bad descriptor) the job may run with either
+       list. Neither document said when a table list or CSR array may
+       change.
+     - low
+     - None needed in the RTL. A job not taken has its whole list read and
+       checked again when intake reopens. Misima-EGR interface, Job ring, now
+       says that a job's table list and CSR arrays must not change from its
+       ``RING_PROD`` write until it completes, except for a job not taken
+       while the block is halted, which runs with the rewritten list.
+     - Top-level ``review_list_rewrite``: K's first descriptor names a table
+       with ``D`` = 0, is rewritten once halted, and K runs with the new
+       list and no error-log entry.

@@ -202,9 +202,8 @@ intake closes before then, because ``CTRL.stop`` is set or ``CTRL.enable``
 is cleared, the job is not taken. Its table-list reads already issued
 complete and their data is discarded, it writes no error-log entry and no
 vector, and it stays in the ring. Only table-list reads are made for a job
-that is not taken, and none is issued while intake is closed. When intake
-reopens, the whole table list is read and checked again, and the job's
-outcome and vectors follow that read alone.
+that is not taken. When intake reopens, the whole table list is read and
+checked again, and the job's outcome and vectors follow that read alone.
 
 From the ``RING_PROD`` write that hands a job to the engine until the job
 completes, software must not change the job's table list or CSR arrays. The
@@ -857,7 +856,8 @@ CTRL
 
 Clearing ``enable`` or setting ``stop`` takes effect for every job not yet
 taken when the write response is returned. A job taken before runs to
-completion.
+completion. From that response on, no table-list read is issued until intake
+reopens.
 
 STATUS
 ------
@@ -883,8 +883,8 @@ STATUS
 Jobs waiting in the ring but not taken do not clear ``idle``, except that
 ``idle`` reads 0 while intake is open and the table list of such a job is
 being read or checked, and stays 0 until every table-list read issued for it
-has completed. While ``CTRL.stop`` is 1 no table-list read starts, so
-``RING_PROD`` writes made after ``halted`` reads 1 leave ``idle`` and
+has completed. Because no table-list read is issued while ``CTRL.stop`` is
+1, ``RING_PROD`` writes made after ``halted`` reads 1 leave ``idle`` and
 ``halted`` at 1, and the block may still be reset alone.
 
 RING_PROD and RING_CONS
