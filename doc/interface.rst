@@ -207,10 +207,11 @@ checked again, and the job's outcome and vectors follow that read alone.
 
 From the ``RING_PROD`` write that hands a job to the engine until the job
 completes, software must not change the job's table list or CSR arrays. The
-one exception is a job not yet taken while ``CTRL.stop`` is 1 and
-``STATUS.halted`` reads 1. No read for it is then in progress or can start,
-so software may rewrite its table list and CSR arrays before it clears
-``CTRL.stop``, and the job runs with the new contents.
+one exception is the time while ``CTRL.stop`` is 1 after ``STATUS.halted``
+has read 1. Every job still in the ring is then not taken, and no read for it
+is in progress or can start, so software may rewrite its table list and CSR
+arrays before it clears ``CTRL.stop``. The job then runs with the new
+contents.
 
 Job descriptor
 --------------
