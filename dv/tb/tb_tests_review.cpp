@@ -103,6 +103,14 @@ void test_review_half_reuse(Env& env) {
     env.wait_until([&] { return env.sink.vectors >= hold_at; }, 900000, "A's last samples");
     env.sink.hold = true;
     env.run(20000);
+    // the hold is long enough for C's list and first offsets to be read
+    const msm::JobResult& last = env.jobs[first_job + 2]->result;
+    for (const auto& table : last.table_list) {
+      if (!env.host.lines_read.count(table.offsets / 64)) {
+        env.error("test construction: C's first offsets were not read during the hold");
+        break;
+      }
+    }
     env.sink.hold = false;
     finish(env);
     for (size_t j = first_job; j < env.jobs.size(); ++j) {
