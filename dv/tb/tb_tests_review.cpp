@@ -300,7 +300,11 @@ void test_review_list_rewrite(Env& env) {
   env.wait_until([&] { return env.host.lines_read.count(next.table_list / 64) || env.sink.vectors >= running_vectors; },
                  2000000, "job K's table-list read");
   if (env.sink.vectors >= running_vectors) env.error("test construction: the running job ended before K was read");
+  const uint64_t requested = env.now();
   env.write_checked(msm::reg::kCtrl, msm::reg::kCtrlEnable | msm::reg::kCtrlStop);
+  if (env.now() - requested >= env.traffic.host_latency_min) {
+    env.error("test construction: K's list read may have completed before the stop");
+  }
   wait_halted(env);
   env.poll_consumer();
   if (env.jobs_done != 1) env.error(std::to_string(env.jobs_done) + " jobs completed at STATUS.halted, expected 1");
