@@ -239,16 +239,15 @@ void test_review_stopped_prod(Env& env) {
   wait_halted(env);
 
   env.submit(bench.job(0x3A0, uses, random_bags(env, bench.work, 4, uses.size(), 32, 0, 4)));
+  if ((env.read(msm::reg::kStatus) & 3) != 3) env.error("STATUS.halted cleared by a RING_PROD write while stopped");
   uint32_t requests = 0;
   for (uint32_t i = 0; i < 2000; ++i) {
     env.cycle();
     requests += env.top().m_axi_host_arvalid;
   }
-  // the interface specification lets a job not taken have its table list
-  // read while stopped, so software waits for halted again before a reset
-  std::printf("  %u cycles of host arvalid while stopped\n", requests);
-  wait_halted(env);
-  if (env.host.outstanding()) env.error("a host read is outstanding at STATUS.halted");
+  if (requests) env.error("host ar: a read was requested with CTRL.stop set and the ring advanced");
+  if ((env.read(msm::reg::kStatus) & 3) != 3) env.error("STATUS.halted 0 after a RING_PROD write while stopped");
+  if (env.host.outstanding()) env.error("a host transaction is outstanding while halted");
   env.poll_consumer();
   if (env.jobs_done != 0) env.error("a job completed while stopped");
   check_not_taken(env, *env.jobs[0]);
