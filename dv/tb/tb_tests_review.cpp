@@ -103,6 +103,14 @@ void test_review_half_reuse(Env& env) {
     env.wait_until([&] { return env.sink.vectors >= hold_at; }, 900000, "A's last samples");
     env.sink.hold = true;
     env.run(20000);
+    // the hold is long enough for C's list and first offsets to be read
+    const msm::JobResult& last = env.jobs[first_job + 2]->result;
+    for (const auto& table : last.table_list) {
+      if (!env.host.lines_read.count(table.offsets / 64)) {
+        env.error("test construction: C's first offsets were not read during the hold");
+        break;
+      }
+    }
     env.sink.hold = false;
     finish(env);
     for (size_t j = first_job; j < env.jobs.size(); ++j) {
@@ -231,16 +239,15 @@ void test_review_stopped_prod(Env& env) {
   wait_halted(env);
 
   env.submit(bench.job(0x3A0, uses, random_bags(env, bench.work, 4, uses.size(), 32, 0, 4)));
+  if ((env.read(msm::reg::kStatus) & 3) != 3) env.error("STATUS.halted cleared by a RING_PROD write while stopped");
   uint32_t requests = 0;
   for (uint32_t i = 0; i < 2000; ++i) {
     env.cycle();
     requests += env.top().m_axi_host_arvalid;
   }
-  // the interface specification lets a job not taken have its table list
-  // read while stopped, so software waits for halted again before a reset
-  std::printf("  %u cycles of host arvalid while stopped\n", requests);
-  wait_halted(env);
-  if (env.host.outstanding()) env.error("a host read is outstanding at STATUS.halted");
+  if (requests) env.error("host ar: a read was requested with CTRL.stop set and the ring advanced");
+  if ((env.read(msm::reg::kStatus) & 3) != 3) env.error("STATUS.halted 0 after a RING_PROD write while stopped");
+  if (env.host.outstanding()) env.error("a host transaction is outstanding while halted");
   env.poll_consumer();
   if (env.jobs_done != 0) env.error("a job completed while stopped");
   check_not_taken(env, *env.jobs[0]);
@@ -292,7 +299,11 @@ void test_review_list_rewrite(Env& env) {
   env.wait_until([&] { return env.host.lines_read.count(next.table_list / 64) || env.sink.vectors >= running_vectors; },
                  2000000, "job K's table-list read");
   if (env.sink.vectors >= running_vectors) env.error("test construction: the running job ended before K was read");
+  const uint64_t requested = env.now();
   env.write_checked(msm::reg::kCtrl, msm::reg::kCtrlEnable | msm::reg::kCtrlStop);
+  if (env.now() - requested >= env.traffic.host_latency_min) {
+    env.error("test construction: K's list read may have completed before the stop");
+  }
   wait_halted(env);
   env.poll_consumer();
   if (env.jobs_done != 1) env.error(std::to_string(env.jobs_done) + " jobs completed at STATUS.halted, expected 1");
