@@ -338,6 +338,23 @@ module msm_fe_offs
   assign o_idle         = state_r == ST_IDLE && !expect_valid && !wr_valid_r;
 
 `ifndef SYNTHESIS
+  // jobs taken whose walk has not ended, for the half check
+  logic [JOB_SEQ_W-1:0] check_taken_r;
+  logic [JOB_SEQ_W-1:0] check_walked_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_taken_r  <= '0;
+      check_walked_r <= '0;
+    end else begin
+      check_taken_r  <= check_taken_r + JOB_SEQ_W'(o_job_ready && i_job_valid);
+      check_walked_r <= check_walked_r + JOB_SEQ_W'(i_walk_done);
+    end
+  end
+
+  a_half_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_job_ready && i_job_valid |-> JOB_SEQ_W'(check_taken_r - check_walked_r) <= JOB_SEQ_W'(1));
   a_read_yields :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rd_en && wr_valid_r));
   a_req_stable :
