@@ -183,8 +183,9 @@ their make target. Runs marked planned do not exist yet.
        the last bag of the job that holds it, and C's list read waits at
        intake until then. C reaches the offsets fetch only after that, so its
        rounds 0 and 1 wait too. Misima-EGR architecture, Job front end,
-       now gives the rule, and an assertion checks that no list is written
-       into a half in use.
+       now gives the rule. Assertions check that no list is written into a
+       half in use and that the offsets fetch takes a job only once the
+       walked job two back has ended.
      - Top-level ``review_half_reuse``.
    * - 16
      - Offsets arrays start at different words of their lines, for example
