@@ -272,7 +272,8 @@ module msm_fe_offs
       batch_r      <= i_job_batch;
       tables_r     <= i_job_tables;
       half_r       <= i_job_half;
-      last_round_r <= ROUND_W'((i_job_batch + BATCH_W'(15)) >> 4);
+      // rounded up from the upper bits, because B + 15 overflows at the largest batches
+      last_round_r <= ROUND_W'(i_job_batch[BATCH_W-1:4]) + ROUND_W'(i_job_batch[3:0] != '0);
     end
     if (rd_issue) begin
       o1_round_r     <= round_r;
@@ -337,6 +338,23 @@ module msm_fe_offs
   assign o_idle         = state_r == ST_IDLE && !expect_valid && !wr_valid_r;
 
 `ifndef SYNTHESIS
+  // jobs taken whose walk has not ended, for the half check
+  logic [JOB_SEQ_W-1:0] check_taken_r;
+  logic [JOB_SEQ_W-1:0] check_walked_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_taken_r  <= '0;
+      check_walked_r <= '0;
+    end else begin
+      check_taken_r  <= check_taken_r + JOB_SEQ_W'(o_job_ready && i_job_valid);
+      check_walked_r <= check_walked_r + JOB_SEQ_W'(i_walk_done);
+    end
+  end
+
+  a_half_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_job_ready && i_job_valid |-> JOB_SEQ_W'(check_taken_r - check_walked_r) <= JOB_SEQ_W'(1));
   a_read_yields :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rd_en && wr_valid_r));
   a_req_stable :
@@ -351,6 +369,10 @@ module msm_fe_offs
   a_late_round_own_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_req_valid && o2_round_r >= ROUND_W'(2) |-> walk_half_r == half_r);
+  a_last_round :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_RUN |-> (ROUND_W + 4)'({last_round_r, 4'd0}) >= (ROUND_W + 4)'(batch_r) &&
+        (ROUND_W + 4)'({last_round_r, 4'd0}) < (ROUND_W + 4)'(batch_r) + (ROUND_W + 4)'(16));
   a_job_end_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     expect_push && expect_push_data.job_end |-> expect_push_data.round_end);
