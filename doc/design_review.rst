@@ -263,3 +263,18 @@ their make target. Runs marked planned do not exist yet.
      - Top-level ``review_list_rewrite``: K's first descriptor names a table
        with ``D`` = 0, is rewritten once halted, and K runs with the new
        list and no error-log entry.
+
+Invariants
+----------
+
+The requirements rest the design on four invariants. Bags leaving in
+admission order and no AXI ID reused while outstanding are proved at small
+sizes by ``make prove`` (merger and read engine ID pool). No slot read before
+its last beat lands or freed while a waiter remains is proved for slot
+freeing and checked to 10 cycles from reset for landing, and simulated by the
+landing buffer's own testbench with the same checker. Every index reduced
+exactly once per bag is proved only in the part that lies in the merger (the
+partials counted per bag equal the paths with rows, each partial beat written
+once and added at most once). The rest, the front end's per-tier row counts
+and each reducer crediting every row once, is checked by simulation through
+the bit-exact comparison of every vector with the reference model.

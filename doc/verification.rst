@@ -243,3 +243,198 @@ reached. The last column names the testbenches that reach it.
 A cover property that a planned test will reach can be listed in the
 exclusion file as ``cover:NAME`` with the test named in its reason. The report
 then shows it as waiting instead of failing.
+
+Proofs
+======
+
+``make prove`` runs the proof tasks of ``dv/formal`` in parallel with
+SymbiYosys and fails on any task that ends with a counterexample, undecided
+or past its time limit. Each unit is built at a small size in which its whole
+state space is reachable. Input protocols are assumptions, and rules over
+time are written with small auxiliary registers in the formal wrappers, never
+in the product RTL. Yosys takes only immediate assertions and a clocked
+assertion of one expression, so each wrapper states its invariants in that
+form. The same properties are concurrent assertions in the RTL or in a
+checker bound into the unit testbench, so simulation checks them too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 42 20
+
+   * - Task
+     - Engine
+     - Proves
+     - Kind
+   * - ``rde.pool``
+     - k-induction, Bitwuzla
+     - ID pool of one table port at eight IDs
+     - unbounded
+   * - ``merger.slots``
+     - k-induction, Bitwuzla
+     - merger slots, partial beats and credits at four slots
+     - unbounded
+   * - ``merger.order``
+     - k-induction, Bitwuzla
+     - merger output in admission order
+     - unbounded
+   * - ``merger.accept``
+     - PDR
+     - either path accepted within 12 cycles
+     - unbounded
+   * - ``landing.slot``, ``landing.order``, ``landing.credit``
+     - k-induction, Bitwuzla
+     - landing slots, reader order and credits at 32 lines
+     - unbounded, assuming the ring invariants
+   * - ``landing.bmc``
+     - abc bmc3
+     - every landing property
+     - bounded, 10 cycles from reset
+   * - ``rde.cover``, ``merger.cover``, ``landing.cover``
+     - cover
+     - the wrappers reach full pools, full slots and waiters
+     - reachability
+
+Read engine ID pool
+-------------------
+
+The proof builds one table port (``msm_rde_port``) with ``IDS`` = 8. The
+memory answers open bursts in any order across IDs and may hold a beat, and
+the landing buffer may stall at any time. It is proved that an ID leaves the
+free list only while no request holds it, that each allocation gets exactly
+one AR burst of the request's length, and that an ID returns to the free list
+exactly once, after its RLAST and after its last beat has gone to the landing
+buffer. The free count always equals the pool size less the IDs handed out,
+an ID returns within four ready cycles of the landing buffer after its RLAST,
+and every beat carries its row's landing slot and line.
+
+Bag merger
+----------
+
+The proof builds the merger (``msm_merger``) with ``SLOTS`` = 4. The FP32
+adders and multipliers, the reciprocal table and the partial-sum RAM contents
+are cut, so only control is kept. Bags are admitted in order on free slot
+credits, close records come in bag order, and each path sends the beats of
+its bags with rows in order. It is proved that vectors leave in admission
+order, that a bag is read out only after its close record is in and every
+path with rows has delivered and written back its whole partial, that a path
+without rows delivers nothing, that each partial beat is written once and
+added at most once, that a reused slot holds no state of its previous bag,
+that a credit returns only after its bag was released, and that either
+path's input is accepted within 12 cycles. The slots and order tasks rely on
+each other's proved invariants, and the acceptance bound relies on the read
+spacing proved by the slots task. The bound of 12 is proved but not shown to
+be tight.
+
+Landing buffer and miss merge
+-----------------------------
+
+The landing buffer is built at ``LANDING_BYTES`` = 2048 (32 lines in eight
+banks, eight slots, two directory sets), with rows of 1 to 16 lines on four
+line addresses, and with the bank data and directory contents as cut points.
+The harness issues only against the credits the unit holds and answers each
+read with its beats in order on its port. The properties are those of the
+checker that the unit testbench also runs: slots allocated and freed in issue
+order and never freed under a reader, a fresh row's lines apart from every
+live slot, a merged row reading the slot, base and lines of the row it
+joined, at most eight waiters per slot, no slot read before all its lines
+have landed, each line written once per allocation, rows reaching the reducer
+in issue order, and credits taken equal to those returned or held. Once the
+inputs are quiet, every credit must be back within 604 cycles.
+
+The slot, reader-order and credit properties are proved by 1-induction, on
+the assumption of the ring invariants. The induction steps of the ring, line
+separation, write, landed-before-read and drain tasks (``landing.ring``,
+``landing.apart``, ``landing.write``, ``landing.land`` and ``landing.drain``)
+did not finish in two or more attempts of 10 to 25 minutes each, with
+Bitwuzla, Yices and PDR, so those properties are checked to a depth of 10
+cycles from reset by ``landing.bmc`` and by simulation. They stay in the
+proof setup and run alone with ``make prove PROVE_TASKS=landing.land`` and
+the like.
+
+Every index reduced once per bag
+--------------------------------
+
+The merger proof covers the part of this invariant that lies in the merger:
+the partials counted per bag equal the paths with rows, and each partial beat
+is written once and added at most once. The front end's per-tier row counts
+and each reducer crediting every row once are checked by simulation only,
+through the bit-exact comparison of every vector with the reference model.
+
+Planted faults
+--------------
+
+Each unit's proofs have a fault planted in a copy of the design that makes
+them fail (rows ``p01`` to ``p04`` of the mutant table): an ID returned on
+every beat, a release waiting on the wrong path, a slot keeping the
+first-partial flags of its last bag, and a landing slot freed under its
+readers. ``prove-rde``, ``prove-merger`` and ``prove-landing`` run one unit's
+proofs, and ``prove-rde-fault``, ``prove-merger-fault`` and
+``prove-landing-fault`` plant the fault and show the failing trace of the
+bounded task.
+
+Mutants
+=======
+
+The mutant table ``dv/mutants/mutants.tsv`` holds one-line faults, each
+planted in a copy of the design by ``scripts/mutants.py`` and run against
+the target that should catch it. These are deliberate test bugs and never
+switches in the product. The lines are drawn with ``shuf`` on a fixed seed
+from the statement lines of ``rtl/``, and each line takes the first operator
+of a fixed list that changes it. The first set (``m01`` to ``m30``) is drawn
+in proportion to each unit's lines. The second set (``m31`` to ``m60``, and
+``m61`` for a row whose line left with a refactoring) gives fixed shares to
+the units the first set left thin. A row of the top-level tests runs them in
+turn in the event-driven simulator and stops at its first failing test, which
+the table records. A survivor needs a killing test, an equivalence proof
+(``dv/mutants/eqy``, run by ``make mutants-eqy``) or a waiver with its reason
+(``dv/mutants/waivers.tsv``, two at most).
+
+.. list-table:: Mutant results
+   :header-rows: 1
+   :widths: 22 12 12 12 12 30
+
+   * - Rows
+     - Killed
+     - Equivalent
+     - Waived
+     - Open
+     - Open rows
+   * - ``m01`` to ``m30`` (29 rows)
+     - 24
+     - 1
+     - 2
+     - 2
+     - ``m04``, ``m12``
+   * - ``m31`` to ``m61`` (30 rows)
+     - 27
+     - 0
+     - 0
+     - 3
+     - ``m51``, ``m58``, ``m59``
+   * - ``p01`` to ``p04``
+     - 4
+     - 0
+     - 0
+     - 0
+     -
+
+``m22`` and ``m36`` left the table because their lines are gone. ``m13`` is
+proved equivalent by ``make mutants-eqy``, whose proof takes about ten
+minutes, so it stays out of CI. ``m14`` and ``m26`` are waived with the
+reasons in ``dv/mutants/waivers.tsv``. The open rows are out of CI:
+
+- ``m04`` changes a sequence compare in the front end's dispatch that differs
+  only when a bag's rows lag by 16,384 or more, which the result queue cannot
+  reach. No test can reach it and no proof is written.
+- ``m12`` changes the reset value of the register port's read data, seen only
+  while ``rvalid`` is low. Its proof compares the read data under ``rvalid``,
+  and did not finish within 3,600 s through the mutant runner on the shared
+  machine.
+- ``m51`` changes which path the merger favours at its first conflict after
+  reset. ``m58`` and ``m59`` change the smoothing of the read engine's latency
+  estimate. None of them changes a result, an order or a specified figure,
+  and the performance runs still meet their targets with each of them.
+
+The results of ``m31`` to ``m60`` come from a run on the RTL before the
+arithmetic, front-end and on-chip changes were merged; ``make ci`` runs every
+row marked for CI again on the current RTL.
