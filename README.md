@@ -27,6 +27,8 @@ sample and table order. The design is synthesizable SystemVerilog for one
 
 - Jobs from a 64-entry on-chip ring; batches in CSR form (offsets, indices,
   optional FP32 weights) fetched by the engine over a 512-bit AXI4 manager.
+  The table list and offsets of the next job are read while the current
+  job's bags are walked.
 - Placement map of 256 tables with up to 16 row ranges each, in two copies
   named per job, so a map update never disturbs a job still draining.
 - Row formats FP32, BF16, FP16 and row-wise INT8 with an FP16 scale and bias.
@@ -41,20 +43,23 @@ sample and table order. The design is synthesizable SystemVerilog for one
   them into a 64 KB landing buffer that merges duplicate rows in flight.
 - Output as a 512-bit AXI4-Stream or as AXI4 writes with a per-job poison
   bitmap; errors poison only the bags concerned and are logged.
+- Performance and event counters, landing-buffer occupancy (mean and peak),
+  an error log and interrupts.
 
 The specification is `doc/interface.rst`, the microarchitecture
-`doc/architecture.rst` and the review of the plan `doc/design_review.rst`.
-The register header for software is `sw/msm_regs.h`, generated from
-`sw/msm_regs.json` by `sw/gen_regs.py`.
+`doc/architecture.rst`, the review of the plan `doc/design_review.rst` and the
+verification plan and its results `doc/verification.rst`. The register header
+for software is `sw/msm_regs.h`, generated from `sw/msm_regs.json` by
+`sw/gen_regs.py`.
 
 ## Layout
 
 | folder | contents |
 | --- | --- |
 | `rtl/` | the design, one module per file; `msm_top.f` lists it, `macros/` holds simulation models of the ASAP7 SRAM macros |
-| `dv/` | reference model (`model/`), top-level testbench (`tb/`), unit testbenches (`unit/`), FP lane test (`tests/fpu/`), Python checks (`py/`) |
-| `doc/` | specification, architecture and review table |
-| `syn/` | timing constraints |
+| `dv/` | reference model (`model/`), top-level testbench (`tb/`), unit testbenches (`unit/`), FP lane test (`tests/fpu/`), proofs (`formal/`), mutants (`mutants/`), coverage (`coverage/`), Python checks (`py/`) |
+| `doc/` | specification, architecture, review table and verification |
+| `syn/` | timing constraints, unit file lists and the layout configuration (`pnr/`) |
 | `sw/` | register description and C header |
 | `tools/` | recipes and notes for the synthesis, layout, simulation and equivalence tools |
 
@@ -65,101 +70,166 @@ make lint        # Verilator -Wall and slang on the full and the reduced build
 make elab        # synthesis front end: no latch, loop, undriven or multiply driven net
 make test        # unit, lane and top-level tests, directed and random, fixed seeds
 make mutants     # the planted test bugs of dv/mutants, each in a copy of the design
-make perf        # the performance runs of the requirements
+make prove       # SymbiYosys proofs of the landing buffer, ID pool and merger
+make perf        # the performance runs of the requirements on three seeds
+make coverage    # line and branch coverage of rtl/ and the cover properties
 make synth       # full-size synthesis and timing at 450 MHz
-make coverage    # line and branch coverage of rtl/ (not in CI, see known issues)
-make ci          # lint, elab, test and mutants: the test command of CI
+make pnr         # layout of the reduced build, equivalence check and netlist simulation
+make ci          # lint, elab, test, prove and mutants: the test command of CI
 ```
 
 `.ci/run` installs the Python packages (numpy, ml-dtypes, softfloatpy) into
-`build/venv` and runs `make ci`. The tests need Verilator 5.052 and slang; the
-tools of each step and their versions are listed in `tools/README.rst`.
-`make test` includes the top-level tests in the event-driven simulator as
-well as in Verilator.
+`build/venv` and runs `make ci`, whose checks run side by side. The tests need
+Verilator 5.052, slang and SymbiYosys; the tools of each step and their
+versions are listed in `tools/README.rst`. `make test` includes the top-level
+tests in the event-driven simulator as well as in Verilator.
 
 ## Measured results
 
-Targets are those of the requirements. The performance runs use table ports
-at 400 cycles of latency and full data rate, 26 tables of 128-element BF16
-rows and pooling lengths from 1 to 64, and measure a 20,000-cycle window after
-warm-up. Each is run with the scheduler's prediction (default) and with
-`CTRL.full_credit`, which replaces the prediction with the whole credit window.
+Targets are those of the requirements.
 
-| figure | target | default | full credit | make target |
-| --- | --- | --- | --- | --- |
-| read-data bus valid, all rows off-chip, port 0 / port 1 | >= 85% | 97.4% / 97.0% | 97.9% / 97.5% | `make perf` |
-| rows reduced per cycle, 50/50 mix, output never stalled | >= 0.9 | 0.916 | 0.925 | `make perf` |
-| off-chip reducer waiting on an unlanded row, all off-chip | <= 10% | 2.6% | 1.7% | `make perf` |
-| off-chip reducer waiting on an unlanded row, 50/50 mix | <= 10% | 2.6% | 1.2% | `make perf` |
-| pooled outputs bit-exact against the model | all | all vectors of every test | | `make test` |
-| planted test bugs killed, proved equivalent or waived | 30 of 30 | 28 of 30 (24 killed, 2 equivalent, 2 waived) | | `make mutants`, `make mutants-eqy` |
+Performance (`make perf`): every memory port, the host port included, at 400
+cycles of latency and full data rate; eight back-to-back jobs of 26 tables of
+128-element BF16 rows with pooling lengths from 1 to 64, so that four job
+boundaries fall in the 20,000-cycle window measured after warm-up; the stream
+never stalled. Each figure is the worst of seeds 1 to 3. Each run is made
+with the scheduler's prediction (default) and with `CTRL.full_credit`, which
+replaces the prediction with the whole credit window.
 
-Synthesis at the ASAP7 slow corner, 2,222 ps (450 MHz), full size, with
-the layout estimate of the synthesis tool (`make synth`):
+| figure | target | default | full credit |
+| --- | --- | --- | --- |
+| read-data bus valid, all rows off-chip, port 0 / port 1 | >= 85% | 95.0% / 95.2% | 95.9% / 95.4% |
+| rows reduced per cycle, 50/50 mix, output never stalled | >= 0.9 | 0.923 | 0.923 |
+| off-chip reducer waiting on an unlanded row, all off-chip | <= 10% | 4.3% | 3.9% |
+| off-chip reducer waiting on an unlanded row, 50/50 mix | <= 10% | 1.9% | 1.3% |
+| landing lines in use, all off-chip, mean / peak (no target) | | 977 / 1,000 | 1,007 / 1,020 |
+| landing lines in use, 50/50 mix, mean / peak (no target) | | 942 / 1,000 | 1,012 / 1,020 |
+
+Verification:
+
+| figure | target | result | make target |
+| --- | --- | --- | --- |
+| pooled outputs bit-exact against the model | all | every vector of every test | `make test` |
+| lines of `rtl/` covered | 90% | 99.9% (2,964 of 2,966), reduced-size top build | `make coverage` |
+| branches of `rtl/` covered | 90% | 99.6% (1,187 of 1,192), reduced-size top build | `make coverage` |
+| cover properties reached | all | 23 of 23 | `make coverage` |
+| properties proved unbounded | all listed | ID pool and merger in full; landing slots, reader order and credits assuming the ring invariants; the other landing properties to 10 cycles (see known issues) | `make prove` |
+| planted test bugs killed, proved equivalent or waived | every row | 51 of 59 drawn rows killed, 1 proved equivalent, 2 waived, 5 open; 4 of 4 planted proof faults caught | `make mutants`, `make mutants-eqy` |
+
+Synthesis at the ASAP7 slow corner, 2,222 ps (450 MHz), full size
+(`make synth`):
 
 | figure | value |
 | --- | --- |
-| cells | 1,410,196 (231,572 registers) |
-| area, macros included | 1.16 mm² |
-| worst setup slack, layout estimate | +0.4 ps, reducer weight register into the first multiplier stage |
-| worst setup slack, ideal clock and unbuffered nets | −505 ps, on high-fanout nets that layout buffers |
+| cells | 1,512,740 (239,418 registers) |
+| area, macros included | 1.18 mm² |
+| worst setup slack, layout estimate | +50 ps, on-chip reducer's INT8 format register into the bias register |
+| worst setup slack, ideal clock and unbuffered nets | −455 ps, off-chip reducer's accumulator operand select into the FP32 adder's first stage |
 
-The synthesis run predates the last fixes to the front end's bag queue and
-the register port, which touch neither the reducer nor the multiplier.
-Place and route has not been run; see the known issues.
+The per-unit slack under an ideal clock is in `build/synth/msm_top/units.rpt`
+after the run. Most of the negative figures there come from high fan-out
+nets that layout buffers (operand broadcast to 64 lanes, RAM address and
+enable pins), and the known issues list the one that is partly logic depth.
+
+Layout of the reduced build (two tier banks and a 16 KB landing buffer, from
+the same RTL, config and constraints), ASAP7 at 450 MHz (`make pnr`):
+
+| figure | WC | BC |
+| --- | --- | --- |
+| worst setup slack after the clock tree (placement wire estimates) | −1,266 ps | −958 ps |
+| worst hold slack after the clock tree | −1,076 ps | −668 ps |
+| stage reached | clock tree, timing repair skipped | |
+| core area, utilization | 984,185 µm², 46.4% | |
+| macros, cells | 396, 1,596,800 | |
+| router violations | not measured, detailed route not run | |
+| equivalence check of the netlist | no answer (memory budget) | |
+| netlist simulation from X | control outputs known through reset, `bf16_single_table` passes | |
+
+The layout run used the RTL as it stood before the last front-end,
+on-chip and arithmetic changes, misses timing and stops before global route;
+the failing paths are in the known issues.
 
 ## Known issues
 
 No test of `make test` fails today. The list below holds what is not built,
-not run or weaker than it should be.
+not run, unmet or weaker than it should be.
 
-- Place and route is not built: there is no `make pnr` yet, so no routed
-  netlist, no equivalence check of it and no netlist simulation from X have
-  been run. The full design is 1.4 million cells, far past the 40,000 at
-  which the layout has to run unit by unit or at reduced size.
-- Timing margin is thin: the synthesis estimate meets 450 MHz by 0.4 ps on the
-  path from a reducer weight register into the first stage of the FP32
-  multiplier, whose 24 by 24 product sits in one stage.
-- Line and branch coverage is not part of CI and has no figure for the whole
-  RTL yet. `make coverage` builds every testbench instrumented, but the
-  instrumented top-level model did not finish compiling within 40 minutes on
-  this machine. The unit testbenches alone (landing buffer, on-chip tier,
-  scheduler, FP lanes) cover 99.4% of the lines and 98.8% of the branches of
-  the 18 files they reach; the other units were not measured. There are no
-  `cover property` points in the RTL yet.
-- There are no formal proofs yet. SymbiYosys proofs of the landing buffer,
-  the read engine's ID pool and the merger at small sizes are not finished,
-  so ordering, ownership and progress rest on simulation and the RTL's
-  concurrent assertions.
-- Three of the thirty mutants survive the top-level tests and are kept out
-  of the CI run, because each of their proofs takes about ten minutes or does
-  not exist. m13 (a default assignment in the bag walk) is proved equivalent
-  by `make mutants-eqy`. m12 (the reset value of the register port's read
-  data) has a proof that compares the read data only while `rvalid` is high;
-  it passed when run by hand but not yet through the runner. m04 (a
-  sequence compare in the front end's dispatch) differs only for a gap of
-  16,384 rows that the front end cannot reach; no test can kill it and no
-  proof is written. Two more (m14, m26) are waived as unable to change
-  behaviour, with the reasons in `dv/mutants/waivers.tsv`.
-- Runs of very short bags (one to four indices) reach about 0.19 bags per
-  cycle in the front end when host memory takes 400 cycles; the front end's
-  bag and index queues limit it. The target workloads (pooling lengths 1 to
-  64) are not limited by it.
-- The offsets of job j+1 are fetched only after the bag walk of job j ends,
-  which costs about one host-memory round trip per job boundary.
+- Layout (`make pnr`) has not reached a routed block. One attempt ran the
+  reduced build through placement and the clock tree (the clock tree's timing
+  repair did not converge on 1.4 million cells in the time at hand and was
+  skipped). At that stage setup misses by 1,266 ps at WC and 958 ps at BC,
+  and hold by 1,076 ps at WC and 668 ps at BC. The failing paths: in the
+  front end's offsets fetch (`msm_fe_offs`) the offsets-address RAM output
+  feeds a 42-bit add in the same cycle across a long wire, and needs a
+  register between them; the enables of one on-chip bank's 15 macros fan out
+  across the core; and the constraints time the ports against the ideal
+  clock, so after a 0.8 to 1.2 ns insertion delay every input hold path
+  fails. Detailed route, the router's violation count and the equivalence
+  check of a routed netlist are therefore still missing.
+- The equivalence check of the netlist against the RTL gave no answer: the
+  first layout had dropped five unread macros of the table-list stream
+  buffer (the synthesis script now keeps them), and the whole reduced netlist
+  ran out of the check's 10 GB budget. A check unit by unit needs a
+  hierarchical netlist.
+- The gate-level runs pass on the synthesized netlist and on the netlist
+  after the clock tree: every control output is known from the first clock
+  edge in reset, and `bf16_single_table` passes. No fault was planted in a
+  netlist copy to show that this run can fail.
+- The hold margin of the layout is 15 ps at BC. The macros have one Liberty
+  view, read at both corners, and the BC library has no A to Y arcs for
+  XOR2 and XNOR2, so those arcs are not timed at BC.
+- Synthesis meets 450 MHz with little margin on a few paths by the layout
+  estimate: +50 ps and +57 ps on the on-chip
+  reducer's path from the INT8 format register into the bias register, and
+  +60 ps on the off-chip one (`make synth`), below the 111 ps (5% of the
+  period) the design aims at. Under an ideal clock with unbuffered nets, the
+  reducers' accumulator path from the operand select (`prod_first_r`, which
+  drives about 250 loads) through the FP32 adder's exponent compare into its
+  first stage misses by 455 ps. That path is partly fan-out and partly logic
+  depth (about 35 cells), and a register on the operand select would cut it.
+- The FP32 multiplier's hand-written carry-save tree maps to 28% more cells
+  than the multiplier that synthesis chose before (2,824 against 2,090
+  cells), about 1% of the block's area over 144 multipliers.
+- The landing buffer's ring, line separation, write, landed-before-read and
+  drain properties are checked to 10 cycles from reset only, because their
+  induction steps did not finish in two or more attempts; the slot,
+  reader-order and credit proofs assume the ring invariants. The drain bound
+  of 604 cycles is stated, not proved. The read engine and merger proofs run
+  at 8 IDs and 4 slots only. See the verification document, Proofs.
+- Coverage (`make coverage`) is measured on the reduced-size top-level build,
+  because the instrumented full-size model takes too long to compile, and is
+  not part of CI: it took 40 minutes on the shared machine. Verilator gives
+  continuous assignments no line points, so the line figure counts `always`
+  blocks and functions. The figure predates the ECC, back-to-back job and
+  review tests. Uncovered groups and their reasons are listed in the
+  verification document.
+- Mutants m51, m58 and m59 survive every top-level test and are kept out of
+  CI; both waivers are already used (m14, m26). m04 (a sequence compare in
+  the front end's dispatch, which differs only at a gap of 16,384 rows) has
+  no test and no proof. m12's equivalence proof did not finish within 3,600 s
+  through the mutant runner on the loaded machine (`make mutants-eqy`).
+- The line and branch figure, the second mutant set's results and the proof
+  times were measured on a machine shared by several jobs, so run times are
+  inflated.
+- With short bags (1 to 8 indices) the front end and the bag slots limit the
+  rate: about 0.4 rows per cycle with off-chip rows, since the 64 bag slots
+  are held for the off-chip round trip, and 0.31 rows per cycle all on-chip.
+  The target workloads (pooling lengths 1 to 64) are not limited by it.
+- When load-port reads run alone, the port sustains 7 beats in 8 cycles,
+  because a read holds a response-queue credit for one cycle longer since
+  the maintenance grant was registered. No load-port rate is specified.
+- The load port takes one write burst at a time, and a partial-strobe burst
+  streams one beat every two cycles.
+- A scrub is dropped when its candidate register is still full; the line is
+  corrected again on its next read.
 - The lookahead walk is checked against the scheduler model only for steady
   traffic with one bag per table and sample; its NextInterval spacing is not
   compared with an expected value. A table absent for more than 65,536 rows
   may take a wrong annotation when it returns (the sequence tags wrap).
 - INT8 rows stall the reducer's input while a row is replayed from staging,
   about ceil(D/64) cycles per row.
-- The load port takes one write burst at a time, and a partial-strobe burst
-  streams one beat every two cycles. A host that keeps writing one bank can
-  delay row reads of that bank; the load port itself is never starved.
-- A scrub is dropped when its candidate register is still full; the line is
-  corrected again on its next read.
-- ECC is checked by the on-chip tier's own testbench only; no top-level port
-  can inject bit errors.
-- The top-level test `load_bursts` issues load-port bursts longer than 64
-  beats, which cross 4 KB; the port accepts them, but a compliant AXI manager
-  would not send them.
+- Not tested: a load read of a line with both a correctable and an
+  uncorrectable word (the model returns the whole beat raw), and zero-strobe
+  load beats over damaged lines. The scrub race test cannot observe the scrub
+  queue, and in every seed the racing read came before the write.
+- The job overlap grew the front end's offsets storage by 16 KB of macros.
