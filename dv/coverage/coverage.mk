@@ -10,10 +10,9 @@ COV_RANDOM_SEEDS ?= 2 3 4
 COV_VFLAGS   := --coverage-line --coverage-user
 
 # The top model is built at the reduced size, with the testbench told the
-# same sizes, and its C++ is split into small files and functions so that they
-# compile side by side with light optimization. The instrumented full-size
-# model takes too long to compile for a CI run.
-COV_SPLIT    := --output-split 20000 --output-split-cfuncs 2000
+# same sizes, and its C++ split into small files and functions (as every top
+# build is) compiles side by side with light optimization. The instrumented
+# full-size model takes too long to compile for a CI run.
 COV_OPT      := -CFLAGS -O1 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 COV_TB_SIZE  := $(DV_REDUCED_PARAMS) -CFLAGS "$(DV_REDUCED_DEFINES)"
 COV_TB_FLAGS := $(subst -j $(DV_JOBS),-j $(COV_JOBS),$(DV_VERILATOR_FLAGS))
@@ -45,7 +44,7 @@ cov-build: $(COV_BINS)
 $(COV_TB): $(DV_MODEL_SRC) $(DV_TB_SRC) $(DV_HEADERS) \
 	$(filter %.sv %.v,$(shell cat rtl/msm_top.f rtl/macros/macros.f 2>/dev/null))
 	@mkdir -p $(COV_BUILD)/tb
-	verilator $(COV_TB_FLAGS) $(COV_VFLAGS) $(COV_SPLIT) $(COV_OPT) $(COV_TB_SIZE) \
+	verilator $(COV_TB_FLAGS) $(COV_VFLAGS) $(COV_OPT) $(COV_TB_SIZE) \
 		-Mdir $(COV_BUILD)/tb/obj -o tb $(DV_RTL_FILES) $(abspath $(DV_TB_SRC) $(DV_MODEL_SRC)) \
 		> $(COV_BUILD)/tb/verilate.log 2>&1 || { tail -40 $(COV_BUILD)/tb/verilate.log; exit 1; }
 

@@ -31,6 +31,7 @@ DV_TB_SRC := $(addprefix $(DV_DIR)/tb/,tb_main.cpp tb_env.cpp tb_workload.cpp tb
 DV_HEADERS := $(wildcard $(DV_DIR)/model/*.h $(DV_DIR)/tb/*.h)
 
 DV_VERILATOR_FLAGS := --cc --exe --build --assert -Wno-fatal --x-assign unique --x-initial unique \
+	--output-split 20000 --output-split-cfuncs 2000 \
 	--top-module msm_top -j $(DV_JOBS) -CFLAGS "$(DV_CXXFLAGS) -I$(abspath $(DV_DIR))/model -I$(abspath $(DV_DIR))/tb"
 
 .PHONY: dv-model-test dv-build dv-test dv-perf dv-clean dv-trace-build dv-build-reduced dv-test-reduced \
