@@ -505,11 +505,16 @@ def run(args):
         sys.exit(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
     chosen = [row for row in rows if row["ci"] == "yes" and (not args.only or row["id"] in args.only)]
     # a target that fails unmutated would count every mutant as killed
-    for target in sorted({row["target"] for row in chosen}):
+    targets = sorted({row["target"] for row in chosen})
+
+    def run_base(target):
         make_copy(build / f"base-{target}")
-        result, detail, _ = run_target(build / f"base-{target}", target, args.timeout)
-        if result != "survived":
-            sys.exit(f"mutants: unmutated {target} does not pass ({result}, {detail})")
+        return run_target(build / f"base-{target}", target, args.timeout)
+
+    with ThreadPoolExecutor(args.jobs) as pool:
+        for target, (result, detail, _) in zip(targets, pool.map(run_base, targets)):
+            if result != "survived":
+                sys.exit(f"mutants: unmutated {target} does not pass ({result}, {detail})")
     with ThreadPoolExecutor(args.jobs) as pool:
         results = list(pool.map(lambda row: run_mutant(row, build / row["id"], args.timeout), chosen))
     # a survivor with an equivalence proof counts once the proof passes
