@@ -435,6 +435,6 @@ reasons in ``dv/mutants/waivers.tsv``. The open rows are out of CI:
   estimate. None of them changes a result, an order or a specified figure,
   and the performance runs still meet their targets with each of them.
 
-The results of ``m31`` to ``m60`` come from a run on the RTL before the
-arithmetic, front-end and on-chip changes were merged; ``make ci`` runs every
-row marked for CI again on the current RTL.
+The results of the rows marked for CI, and the tests that killed them, come
+from a ``make ci`` run on the current RTL. ``m51``, ``m58`` and ``m59`` were
+run through every top-level test, the performance runs included.
