@@ -44,6 +44,18 @@ std::vector<uint32_t> rows_on(const msm::MapEntry& entry, Tier tier) {
   return rows;
 }
 
+msm::TableDesc read_table(Env& env, const msm::JobDesc& job, uint32_t position) {
+  uint8_t raw[64];
+  env.host.memory.read(job.table_list + 64ull * position, raw, 64);
+  return msm::decode_table(raw);
+}
+
+void write_table(Env& env, const msm::JobDesc& job, uint32_t position, const msm::TableDesc& desc) {
+  uint8_t raw[64];
+  msm::encode_table(desc, raw);
+  env.host.memory.write(job.table_list + 64ull * position, raw, 64);
+}
+
 void finish(Env& env, bool counters) {
   env.wait_jobs();
   env.check_error_log();

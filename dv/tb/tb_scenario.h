@@ -49,6 +49,10 @@ struct Scenario {
   uint32_t tag = 1;
 };
 
+// table descriptor at a position of a job's table list in host memory
+msm::TableDesc read_table(Env& env, const msm::JobDesc& job, uint32_t position = 0);
+void write_table(Env& env, const msm::JobDesc& job, uint32_t position, const msm::TableDesc& desc);
+
 msm::JobDesc scenario_job(Env& env, Workload& work, const Scenario& scenario, bool configure = true);
 void run_scenario(Env& env, const Scenario& scenario);
 

@@ -424,9 +424,7 @@ void test_batch_zero(Env& env) {
   job.table_list = work.alloc_host(64);
   msm::TableDesc desc;
   desc.table = 250;
-  uint8_t raw[64];
-  msm::encode_table(desc, raw);
-  env.host.memory.write(job.table_list, raw, 64);
+  write_table(env, job, 0, desc);
   job.tag = 0x41;
   env.submit(job);
   finish(env);
@@ -474,9 +472,7 @@ void test_csr_errors(Env& env) {
   for (int s = 0; s < 40; ++s) bags.push_back({bench.work.random_bag(env.random().range(0, 30), 100)});
   bags[33] = {bench.work.random_bag(40, 100)};
   msm::JobDesc job = bench.job(0x70, {TableUse{30}}, bags);
-  uint8_t raw[64];
-  env.host.memory.read(job.table_list, raw, 64);
-  const msm::TableDesc desc = msm::decode_table(raw);
+  const msm::TableDesc desc = read_table(env, job);
   // an offsets line in the middle and an indices line near the end
   env.host.read_errors.set((desc.offsets & ~3ull) + 4 * 20, msm::reg::kSlvErr);
   const uint32_t late = env.host.memory.read32((desc.offsets & ~3ull) + 4 * 33);
@@ -503,9 +499,7 @@ void test_bag_bad(Env& env) {
   for (int s = 0; s < 8; ++s) bags.push_back({bench.work.random_bag(10, 100)});
   bags.push_back({bench.work.random_bag(1025, 100)});
   msm::JobDesc job = bench.job(0x71, {TableUse{31}}, bags);
-  uint8_t raw[64];
-  env.host.memory.read(job.table_list, raw, 64);
-  const msm::TableDesc desc = msm::decode_table(raw);
+  const msm::TableDesc desc = read_table(env, job);
   // offsets[3] above offsets[4]: bag 3 is bad and bag 2 grows by three indices
   const uint64_t offsets = desc.offsets & ~3ull;
   env.host.memory.write32(offsets + 12, env.host.memory.read32(offsets + 16) + 3);
@@ -1087,9 +1081,7 @@ void test_page_edges(Env& env) {
   options.memory_mode = true;
   msm::JobDesc job = bench.job(0x4E, {TableUse{6}}, bags, options);
   // move the arrays so each starts 8 bytes before a page boundary
-  uint8_t raw[64];
-  env.host.memory.read(job.table_list, raw, 64);
-  msm::TableDesc desc = msm::decode_table(raw);
+  msm::TableDesc desc = read_table(env, job);
   const uint64_t page = (work.alloc_host(3 * 4096 + 8192) + 4095) & ~4095ull;
   std::vector<uint8_t> bytes(4096);
   env.host.memory.read(desc.offsets & ~3ull, bytes.data(), 4 * 21);
@@ -1099,8 +1091,7 @@ void test_page_edges(Env& env) {
   env.host.memory.write(page + 2 * 4096 - 8, bytes.data(), 8192);
   desc.offsets = page + 4096 - 8;
   desc.indices = page + 2 * 4096 - 8;
-  msm::encode_table(desc, raw);
-  env.host.memory.write(job.table_list, raw, 64);
+  write_table(env, job, 0, desc);
   const uint64_t out = (work.alloc_host(16384 + 4096) + 4095) & ~4095ull;
   job.out_addr = out + 4096 - 3 * 64;
   env.host.memory.fill(job.out_addr, 0xA5, 64 * 8 * 20);
@@ -1117,9 +1108,7 @@ void test_weight_errors(Env& env) {
   TableUse use{33};
   use.mode = PoolMode::kWeightedSum;
   msm::JobDesc job = bench.job(0x73, {use}, bags);
-  uint8_t raw[64];
-  env.host.memory.read(job.table_list, raw, 64);
-  const msm::TableDesc desc = msm::decode_table(raw);
+  const msm::TableDesc desc = read_table(env, job);
   const uint32_t at = env.host.memory.read32((desc.offsets & ~3ull) + 4 * 12);
   env.host.read_errors.set((desc.weights & ~3ull) + 4ull * at, msm::reg::kSlvErr);
   env.submit(job);
@@ -1311,9 +1300,7 @@ void test_random_errors(Env& env) {
   // indices past the last range
   for (const auto& job : jobs) {
     for (uint32_t t = 0; t < job.tables; ++t) {
-      uint8_t raw[64];
-      env.host.memory.read(job.table_list + 64 * t, raw, 64);
-      const msm::TableDesc desc = msm::decode_table(raw);
+      const msm::TableDesc desc = read_table(env, job, t);
       const msm::MapEntry& entry = env.model.map(job.copy, desc.table);
       const uint32_t first = env.host.memory.read32(desc.offsets & ~3ull);
       const uint32_t last = env.host.memory.read32((desc.offsets & ~3ull) + 4ull * job.batch);

@@ -49,18 +49,6 @@ Bags random_bags(Env& env, Workload& work, uint32_t batch, size_t tables, uint32
   return bags;
 }
 
-msm::TableDesc read_table(Env& env, const msm::JobDesc& job, uint32_t position) {
-  uint8_t raw[64];
-  env.host.memory.read(job.table_list + 64ull * position, raw, 64);
-  return msm::decode_table(raw);
-}
-
-void write_table(Env& env, const msm::JobDesc& job, uint32_t position, const msm::TableDesc& desc) {
-  uint8_t raw[64];
-  msm::encode_table(desc, raw);
-  env.host.memory.write(job.table_list + 64ull * position, raw, 64);
-}
-
 // copies a table's offsets array to a fresh line at the given byte offset
 // within it and points the descriptor there
 void move_offsets(Env& env, Workload& work, const msm::JobDesc& job, uint32_t position, uint32_t byte_in_line) {
