@@ -85,6 +85,12 @@ module msm_fe_offs
   logic    [             TABLE_W-1:0] o1_pos_r;
   logic                               o1_round_end_r;
   logic                               o1_job_end_r;
+  logic                               ow_valid_r;
+  logic    [         WORD_ADDR_W-1:0] ow_word_addr_r;
+  logic    [             ROUND_W-1:0] ow_round_r;
+  logic    [             TABLE_W-1:0] ow_pos_r;
+  logic                               ow_round_end_r;
+  logic                               ow_job_end_r;
   logic                               o2_valid_r;
   logic                               o2_need_r;
   logic    [                     3:0] o2_word_r;
@@ -107,8 +113,8 @@ module msm_fe_offs
   logic                               rd_issue;
   logic                               last_step;
   logic    [         WORD_ADDR_W-1:0] o1_word_addr;
-  logic                               o1_carry;
-  logic    [             ROUND_W-1:0] o1_last;
+  logic                               ow_carry;
+  logic    [             ROUND_W-1:0] ow_last;
   logic                               o2_carry;
   logic    [             ROUND_W-1:0] o2_reach;
   logic                               o2_permit;
@@ -131,7 +137,8 @@ module msm_fe_offs
   assign o_job_ready = state_r == ST_IDLE;
 
   // addresses of this job's offsets arrays, reads yield to list writes
-  assign rd_issue = state_r == ST_RUN && !i_desc_we && !o1_valid_r && (!o2_valid_r || o2_fire);
+  assign rd_issue = state_r == ST_RUN && !i_desc_we && !o1_valid_r && !ow_valid_r &&
+      (!o2_valid_r || o2_fire);
   assign last_step = round_r == last_round_r && pos_r == tables_r - 1'b1;
 
   msm_ram_sp #(
@@ -147,8 +154,8 @@ module msm_fe_offs
   );
 
   // last line of a table: (w0 + B) / 16
-  assign o1_carry = 5'(o1_word_addr[3:0]) + 5'(batch_r[3:0]) >= 5'd16;
-  assign o1_last = ROUND_W'(batch_r[BATCH_W-1:4]) + ROUND_W'(o1_carry);
+  assign ow_carry = 5'(ow_word_addr_r[3:0]) + 5'(batch_r[3:0]) >= 5'd16;
+  assign ow_last = ROUND_W'(batch_r[BATCH_W-1:4]) + ROUND_W'(ow_carry);
 
   // A line may overwrite its parity once the walk of its own job has left the line two
   // rounds back. Rounds 0 and 1 go to the job's own half, which the job two back has left.
@@ -200,6 +207,7 @@ module msm_fe_offs
       round_r        <= '0;
       pos_r          <= '0;
       o1_valid_r     <= 1'b0;
+      ow_valid_r     <= 1'b0;
       o2_valid_r     <= 1'b0;
       landed_seq_r   <= '0;
       landed_round_r <= '0;
@@ -237,7 +245,7 @@ module msm_fe_offs
           end
         end
         ST_DRAIN: begin
-          if (!o1_valid_r && !o2_valid_r) begin
+          if (!o1_valid_r && !ow_valid_r && !o2_valid_r) begin
             state_r <= ST_IDLE;
           end
         end
@@ -245,7 +253,8 @@ module msm_fe_offs
       endcase
 
       o1_valid_r <= rd_issue;
-      if (o1_valid_r) begin
+      ow_valid_r <= o1_valid_r;
+      if (ow_valid_r) begin
         o2_valid_r <= 1'b1;
       end else if (o2_fire) begin
         o2_valid_r <= 1'b0;
@@ -281,14 +290,23 @@ module msm_fe_offs
       o1_round_end_r <= pos_r == tables_r - 1'b1;
       o1_job_end_r   <= last_step;
     end
+    // the RAM output is registered before the line add, because the macros
+    // sit far from the request logic
     if (o1_valid_r) begin
-      o2_need_r <= o1_round_r <= o1_last;
-      o2_word_r <= o1_word_addr[3:0];
-      o2_round_r <= o1_round_r;
-      o2_pos_r <= o1_pos_r;
-      o2_line_r <= o1_word_addr[WORD_ADDR_W-1:4] + LINE_NUM_W'(o1_round_r);
-      o2_round_end_r <= o1_round_end_r;
-      o2_job_end_r <= o1_job_end_r;
+      ow_word_addr_r <= o1_word_addr;
+      ow_round_r     <= o1_round_r;
+      ow_pos_r       <= o1_pos_r;
+      ow_round_end_r <= o1_round_end_r;
+      ow_job_end_r   <= o1_job_end_r;
+    end
+    if (ow_valid_r) begin
+      o2_need_r      <= ow_round_r <= ow_last;
+      o2_word_r      <= ow_word_addr_r[3:0];
+      o2_round_r     <= ow_round_r;
+      o2_pos_r       <= ow_pos_r;
+      o2_line_r      <= ow_word_addr_r[WORD_ADDR_W-1:4] + LINE_NUM_W'(ow_round_r);
+      o2_round_end_r <= ow_round_end_r;
+      o2_job_end_r   <= ow_job_end_r;
     end
     if (expect_pop && !expect_head.skip) begin
       wr_parity_r    <= expect_head.parity;
@@ -365,7 +383,7 @@ module msm_fe_offs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_valid |-> expect_valid);
   a_job_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_job_valid && o_job_ready |-> !o1_valid_r && !o2_valid_r);
+    i_job_valid && o_job_ready |-> !o1_valid_r && !ow_valid_r && !o2_valid_r);
   a_late_round_own_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_req_valid && o2_round_r >= ROUND_W'(2) |-> walk_half_r == half_r);
