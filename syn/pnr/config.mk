@@ -43,7 +43,13 @@ export GPL_TIMING_DRIVEN = 0
 export TNS_END_PERCENT   = 10
 export SKIP_LAST_GASP    = 1
 
-# global route keeps the netlist that clock-tree repair left, because a second
+# Setup repair after the clock tree is skipped: over 14,000 endpoints fail
+# after placement, and in the first layout run the repair made the worst path
+# worse and had not finished when it was stopped. Hold is repaired in the hook.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(PNR_CONFIG_DIR)/cts_hook.tcl
+
+# global route keeps the netlist that the clock-tree hook left, because a
 # repair pass over the whole block outlasts the run
 export SKIP_INCREMENTAL_REPAIR = 1
 
