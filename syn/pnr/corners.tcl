@@ -13,7 +13,9 @@ proc write_layout_summary {stage} {
     puts $channel [format "hold_tns %s %.2f" $corner [total_negative_slack -min -corner $corner]]
   }
 
-  # core area and the share that cells and macros take
+  # core area and the share that cells and macros take; taps and fill are
+  # left out of the cell count
+  set physical_only [find_physical_only_masters]
   set block [ord::get_db_block]
   set core [$block getCoreArea]
   set to_microns [expr {1.0 / [$block getDbUnitsPerMicron]}]
@@ -29,7 +31,7 @@ proc write_layout_summary {stage} {
     set cell_area [expr {$cell_area + [$master getWidth] * $to_microns * [$master getHeight] * $to_microns}]
     if {[$master isBlock]} {
       incr macro_count
-    } else {
+    } elseif {[lsearch -exact $physical_only [$master getName]] < 0} {
       incr cell_count
     }
   }
@@ -40,12 +42,18 @@ proc write_layout_summary {stage} {
   puts $channel "cell_count $cell_count"
   close $channel
 
-  # the worst paths at each corner for the record
+  # The worst paths at each corner for the record, with the worst from an
+  # input port and to an output port, which show the launch and capture
+  # times that the port constraints give. A rerun of the stage starts the file afresh.
   set paths_name [file join $::env(REPORTS_DIR) ${stage}_paths.rpt]
+  close [open $paths_name w]
   foreach corner $::env(CORNERS) {
     report_checks -path_delay max -scenes $corner -group_path_count 10 -format end >> $paths_name
     report_checks -path_delay min -scenes $corner -group_path_count 10 -format end >> $paths_name
-    report_checks -path_delay max -scenes $corner -fields {slew cap fanout} >> $paths_name
-    report_checks -path_delay min -scenes $corner -fields {slew cap fanout} >> $paths_name
+    foreach delay {max min} {
+      report_checks -path_delay $delay -scenes $corner -fields {slew cap fanout} >> $paths_name
+      report_checks -path_delay $delay -scenes $corner -from [all_inputs -no_clocks] >> $paths_name
+      report_checks -path_delay $delay -scenes $corner -to [all_outputs] >> $paths_name
+    }
   }
 }

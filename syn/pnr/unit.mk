@@ -1,0 +1,8 @@
+# layout of one unit on its own, with the block's settings and hooks; the
+# caller names the unit in PNR_UNIT and passes its synthesized netlist
+
+include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
+
+export DESIGN_NAME     = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export SDC_FILE        = $(PROJECT_DIR)/syn/msm_unit.sdc
