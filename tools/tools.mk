@@ -229,3 +229,37 @@ pnr-gatesim-test: $(PNR_SIM_DIR)/obj/tb
 	set -o pipefail; $(PNR_SIM_DIR)/obj/tb +test=$(PNR_SIM_TEST) +seed=$(PNR_SIM_SEED) +verilator+rand+reset+2 \
 	  2>&1 | tee $(PNR_SIM_DIR)/$(PNR_SIM_TEST).log
 	grep -q '^PASS $(PNR_SIM_TEST) ' $(PNR_SIM_DIR)/$(PNR_SIM_TEST).log
+
+# one unit through the layout config of the block, from its own synthesis
+# with the unit constraints to PNR_UNIT_STAGE, then the report reader and the
+# stage times; a short end-to-end run of the flow, its hooks and the reader
+PNR_UNIT_DIR      = $(BUILD)/pnr-unit/$(UNIT)
+PNR_UNIT_SYNTH    = $(PNR_UNIT_DIR)/synth
+PNR_UNIT_FLOW_DIR = $(PNR_UNIT_DIR)/flow
+PNR_UNIT_NETLIST  = $(PNR_UNIT_SYNTH)/$(UNIT).v
+PNR_UNIT_VARIANT  = asap7/$(UNIT)/base
+PNR_UNIT_CORES   ?= 2
+PNR_UNIT_STAGE   ?= finish
+PNR_UNIT_LAYOUT   = $(word 2,$(subst :, ,$(filter $(PNR_UNIT_STAGE):%,place:3_place cts:4_cts grt:5_1_grt finish:6_final)))
+
+PNR_UNIT_FLOW = $(MAKE) --no-print-directory -C $(PNR_UNIT_FLOW_DIR) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/pnr/unit.mk) PNR_UNIT=$(UNIT) OPENROAD_EXE=$(LAYPNR) \
+  NUM_CORES=$(PNR_UNIT_CORES) SYNTH_NETLIST_FILES=$(abspath $(PNR_UNIT_NETLIST))
+
+.PHONY: pnr-unit
+
+pnr-unit:
+	test -n "$(UNIT)" || { echo "make pnr-unit UNIT=<module>"; exit 1; }
+	test -n "$(PNR_UNIT_LAYOUT)" || { echo "PNR_UNIT_STAGE is one of place, cts, grt, finish"; exit 1; }
+	rm -rf $(PNR_UNIT_DIR)
+	mkdir -p $(PNR_UNIT_SYNTH) $(PNR_UNIT_FLOW_DIR)
+	set -o pipefail; /usr/bin/time -f 'Elapsed time: %E' $(GATESYN) tools/synth.tcl $(UNIT) $(PNR_UNIT_SYNTH) \
+	  syn/msm_unit.sdc $(UNIT_F) $(SYNTH_LIB_DIR) $(PNR_UNIT_CORES) 2>&1 | tee $(PNR_UNIT_SYNTH)/synth.log
+	$(PNR_UNIT_FLOW) do-yosys-canonicalize do-yosys
+	$(PNR_UNIT_FLOW) -o results/$(PNR_UNIT_VARIANT)/1_2_yosys.v -o results/$(PNR_UNIT_VARIANT)/1_2_yosys.sdc \
+	  $(PNR_UNIT_STAGE)
+	$(if $(filter place cts,$(PNR_UNIT_STAGE)),$(PNR_UNIT_FLOW) run RUN_SCRIPT=$(abspath syn/pnr/stage_report.tcl) \
+	  PNR_REPORT_STAGE=$(PNR_UNIT_LAYOUT))
+	$(PYTHON) scripts/pnr_report.py --stage $(PNR_UNIT_STAGE) $(PNR_UNIT_FLOW_DIR)/reports/$(PNR_UNIT_VARIANT); \
+	  status=$$?; $(PYTHON) scripts/pnr_report.py --times $(PNR_UNIT_FLOW_DIR)/logs/$(PNR_UNIT_VARIANT) \
+	  $(PNR_UNIT_SYNTH)/synth.log || status=1; exit $$status
