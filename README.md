@@ -110,12 +110,12 @@ replaces the prediction with the whole credit window.
 
 | figure | target | default | full credit |
 | --- | --- | --- | --- |
-| read-data bus valid, all rows off-chip, port 0 / port 1 | >= 85% | 95.0% / 95.2% | 95.9% / 95.4% |
-| rows reduced per cycle, 50/50 mix, output never stalled | >= 0.9 | 0.923 | 0.923 |
+| read-data bus valid, all rows off-chip, port 0 / port 1 | >= 85% | 95.1% / 95.2% | 95.9% / 95.4% |
+| rows reduced per cycle, 50/50 mix, output never stalled | >= 0.9 | 0.923 | 0.925 |
 | off-chip reducer waiting on an unlanded row, all off-chip | <= 10% | 4.3% | 3.9% |
-| off-chip reducer waiting on an unlanded row, 50/50 mix | <= 10% | 1.9% | 1.3% |
+| off-chip reducer waiting on an unlanded row, 50/50 mix | <= 10% | 2.1% | 1.2% |
 | landing lines in use, all off-chip, mean / peak (no target) | | 977 / 1,000 | 1,007 / 1,020 |
-| landing lines in use, 50/50 mix, mean / peak (no target) | | 942 / 1,000 | 1,012 / 1,020 |
+| landing lines in use, 50/50 mix, mean / peak (no target) | | 939 / 1,000 | 1,012 / 1,020 |
 
 Verification:
 
