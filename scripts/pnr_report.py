@@ -8,8 +8,13 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 
+# ports re-timed at BC on the clock tree as built
+PORT_CORNER = "BC"
+PORT_KEYS = ("insertion_early", "insertion_late", "input_hold_slack", "output_hold_slack")
+
 SUMMARY_LINE = re.compile(
-    r"^(?P<key>setup_slack|setup_tns|hold_slack|hold_tns) (?P<corner>\w+) (?P<value>-?\d+(\.\d+)?)$"
+    r"^(?P<key>setup_slack|setup_tns|hold_slack|hold_tns|insertion_early|insertion_late|input_hold_slack"
+    r"|output_hold_slack) (?P<corner>\w+) (?P<value>-?\d+(\.\d+)?)$"
     r"|^(?P<figure>core_area_um2|cell_area_um2|utilization_percent|macro_count|cell_count) (?P<number>\d+(\.\d+)?)$"
 )
 
@@ -50,6 +55,9 @@ def read_summary(path):
         for key in ("setup_slack", "setup_tns", "hold_slack", "hold_tns"):
             if (key, corner) not in slacks:
                 raise ReportError(f"{path}: no {key} for corner {corner}")
+    for key in PORT_KEYS:
+        if (key, PORT_CORNER) not in slacks:
+            raise ReportError(f"{path}: no {key} for corner {PORT_CORNER}")
     for figure in ("core_area_um2", "cell_area_um2", "utilization_percent", "macro_count", "cell_count"):
         if figure not in figures:
             raise ReportError(f"{path}: no {figure}")
@@ -84,6 +92,15 @@ def report_stage(reports, stage):
             failures.append(f"negative setup slack at {corner}")
         if slacks[("hold_slack", corner)] < 0:
             failures.append(f"negative hold slack at {corner}")
+
+    print(f"ports at {PORT_CORNER} on the clock tree as built")
+    print(f"  clock insertion delay {slacks[('insertion_early', PORT_CORNER)]:.1f} to "
+          f"{slacks[('insertion_late', PORT_CORNER)]:.1f} ps")
+    print(f"  input hold {slacks[('input_hold_slack', PORT_CORNER)]:.1f} ps")
+    print(f"  output hold {slacks[('output_hold_slack', PORT_CORNER)]:.1f} ps")
+    for key, name in (("input_hold_slack", "input"), ("output_hold_slack", "output")):
+        if slacks[(key, PORT_CORNER)] < 0:
+            failures.append(f"negative {name} port hold slack at {PORT_CORNER} on the clock tree as built")
 
     print(f"core area {figures['core_area_um2']:.0f} um2")
     print(f"cell and macro area {figures['cell_area_um2']:.0f} um2")
@@ -148,7 +165,7 @@ def main():
     for failure in failures:
         print(f"FAIL layout: {failure}")
     if not failures and not args.times:
-        print("PASS layout: no negative slack at either corner, no router violation")
+        print("PASS layout: no negative slack at either corner or at the ports, no router violation")
     return 1 if failures else 0
 
 
