@@ -34,7 +34,7 @@ lint:
 	slang -q --top $(TOP) -f $(RTL_F) -f $(MACROS_F) $(BUILD_FULL)
 	slang -q --top $(TOP) -f $(RTL_F) -f $(MACROS_F) $(BUILD_REDUCED)
 
-test: regs-check fpu-test pool-check-selftest test-landing onchip-test sched-test rde-test dv-model-test dv-test dv-test-reduced dv-pool-check test-sim
+test: regs-check fpu-test pool-check-selftest pnr-report-selftest test-landing onchip-test sched-test rde-test dv-model-test dv-test dv-test-reduced dv-pool-check test-sim
 
 perf: dv-perf
 

@@ -1,4 +1,4 @@
-# pooled-result checker and its self-test
+# pooled-result checker and its self-test, and the self-test of the layout report reader
 
 BUILD  ?= build
 PYTHON ?= python3
@@ -6,7 +6,7 @@ PYTHON ?= python3
 POOL_BUILD := $(BUILD)/pool
 POOL_ROUNDTRIP := $(POOL_BUILD)/pool_dump_roundtrip
 
-.PHONY: pool-check-selftest pool-check
+.PHONY: pool-check-selftest pool-check pnr-report-selftest
 
 $(POOL_ROUNDTRIP): dv/py/pool_dump_roundtrip.cpp dv/tb/pool_dump.h
 	@mkdir -p $(POOL_BUILD)
@@ -19,3 +19,7 @@ pool-check-selftest: $(POOL_ROUNDTRIP)
 pool-check:
 	@test -n "$(POOL_DUMP)" || { echo "POOL_DUMP is not set"; exit 1; }
 	$(PYTHON) dv/py/pool_check.py $(POOL_DUMP)
+
+# the layout report reader on a clean summary and variants of it
+pnr-report-selftest:
+	$(PYTHON) dv/py/pnr_report_selftest.py
