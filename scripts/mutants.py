@@ -4,7 +4,7 @@
 draw  picks candidate lines with shuf on a fixed seed and writes the table
 dry   applies every row to its own copy of the tree and checks the old text
 run   applies every row that is in CI and runs its target (--record fills the result column)
-eqy   proves the rows that have dv/mutants/eqy/<id>.eqy equivalent to the design
+eqy   proves the rows that have dv/mutants/eqy/<id>.eqy or <id>.sby equivalent to the design
 """
 
 import argparse
@@ -441,31 +441,45 @@ def run_mutant(row, copy, timeout):
     return run_target(copy, target, timeout, row.get("test", ""))
 
 
+def proof_config(row):
+    """The proof file of a row, an eqy check or an sby proof, or None."""
+    for suffix in (".eqy", ".sby"):
+        config = EQY_DIR / f"{row['id']}{suffix}"
+        if config.exists():
+            return config
+    return None
+
+
 def prove_equivalent(row, work, timeout):
-    """Run dv/mutants/eqy/<id>.eqy with gold/rtl the design and gate/rtl the planted copy."""
-    config = EQY_DIR / f"{row['id']}.eqy"
-    if not config.exists():
-        return "no proof", f"{config.relative_to(ROOT)} does not exist"
+    """Run the row's proof file with gold/rtl the design and gate/rtl the planted copy.
+
+    An eqy check compares the two copies; an sby proof reads the planted copy and shows
+    that the planted line agrees with the design's in every reachable state.
+    """
+    config = proof_config(row)
+    if config is None:
+        return "no proof", f"no {row['id']}.eqy or {row['id']}.sby in {EQY_DIR.relative_to(ROOT)}"
     make_copy(work / "gold", ["rtl"])
     try:
         plant(row, work / "gate", ["rtl"])
     except ValueError as error:
         return "line gone", str(error)
-    log_path = work / "eqy.log"
+    tool = config.suffix[1:]
+    log_path = work / f"{tool}.log"
     with open(log_path, "w") as log:
         try:
-            code = subprocess.run(["eqy", "-f", "-d", "proof", str(config)], cwd=work, stdout=log,
+            code = subprocess.run([tool, "-f", "-d", "proof", str(config)], cwd=work, stdout=log,
                                   stderr=subprocess.STDOUT, timeout=timeout, env=CLEAN_ENV).returncode
         except subprocess.TimeoutExpired:
             return "time-out", f"over {timeout} s"
-    # an undecided partition leaves eqy without its pass line, and counts as not proved
+    # an undecided partition or induction leaves the tool without its pass line, and counts as not proved
     passed = code == 0 and "DONE (PASS, rc=0)" in log_path.read_text()
     return ("equivalent" if passed else "not proved"), str(log_path)
 
 
 def prove(args):
     _, rows = read_table()
-    chosen = [row for row in rows if (EQY_DIR / f"{row['id']}.eqy").exists()
+    chosen = [row for row in rows if proof_config(row)
               and (not args.only or row["id"] in args.only)]
     work = ROOT / args.work
     with ThreadPoolExecutor(args.jobs) as pool:
@@ -519,7 +533,7 @@ def run(args):
         results = list(pool.map(lambda row: run_mutant(row, build / row["id"], args.timeout), chosen))
     # a survivor with an equivalence proof counts once the proof passes
     for index, (row, (result, detail, killer)) in enumerate(zip(chosen, results)):
-        if result == "survived" and (EQY_DIR / f"{row['id']}.eqy").exists():
+        if result == "survived" and proof_config(row):
             results[index] = prove_equivalent(row, build / "eqy" / row["id"], args.timeout) + ("",)
     failed = []
     for row, (result, detail, killer) in zip(chosen, results):

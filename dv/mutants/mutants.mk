@@ -9,7 +9,7 @@ MUT_JOBS      ?= 1
 mutants:
 	$(MUTANTS) run --timeout $(MUT_TIMEOUT) --jobs $(MUT_JOBS)
 
-# proves each mutant that has dv/mutants/eqy/<id>.eqy equivalent; an undecided proof fails
+# proves each mutant that has dv/mutants/eqy/<id>.eqy or <id>.sby equivalent; an undecided proof fails
 mutants-eqy:
 	$(MUTANTS) eqy --timeout $(MUT_TIMEOUT) --jobs $(MUT_JOBS)
 
