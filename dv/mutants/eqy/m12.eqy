@@ -1,6 +1,8 @@
 # the reset value of the read data flop is seen only while rvalid is low, where the interface
 # gives rdata no meaning, so both sides are compared through a wrapper that masks rdata with rvalid.
 # rvalid and the read state share the partition of the masked data, so that they are not free inputs there
+# every signal keeps its bits in one partition, because the wide ring and map words split bit by bit
+# give thousands of partitions, and the proof then runs for over an hour
 
 [gold]
 read_slang gold/rtl/msm_pkg.sv gold/rtl/common/msm_fifo.sv gold/rtl/common/msm_skid.sv gold/rtl/common/msm_ram_sp.sv gold/rtl/common/msm_ram_1r1w.sv gold/rtl/macros/fakeram7_2048x39.sv gold/rtl/macros/fakeram7_64x256.sv gold/rtl/macros/fakeram7_256x256.sv gold/rtl/macros/fakeregfile_128x64.sv gold/rtl/macros/fakeregfile_32x46.sv gold/rtl/macros/fakeregfile_64x64.sv gold/rtl/msm_regs.sv <<EOT
@@ -119,6 +121,7 @@ gold-nomatch u_regs.s_axil_rdata
 gate-nomatch u_regs.s_axil_rdata
 
 [collect msm_regs_observed]
+join *
 group s_axil_rdata /.*(rvalid|rd_state).*/
 
 [strategy sat]
