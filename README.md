@@ -133,15 +133,34 @@ Synthesis at the ASAP7 slow corner, 2,222 ps (450 MHz), full size
 
 | figure | value |
 | --- | --- |
-| cells | 1,512,740 (239,418 registers) |
+| cells | 1,514,332 (239,496 registers) |
 | area, macros included | 1.18 mm² |
-| worst setup slack, layout estimate | +50 ps, on-chip reducer's INT8 format register into the bias register |
-| worst setup slack, ideal clock and unbuffered nets | −455 ps, off-chip reducer's accumulator operand select into the FP32 adder's first stage |
+| worst setup slack, layout estimate | +24 ps, the second row locate's product register into its line register (a 42-bit add) |
+| worst setup slack, ideal clock and unbuffered nets | −654 ps, off-chip reducer's accumulator operand select into the FP32 adder's first stage |
 
-The per-unit slack under an ideal clock is in `build/synth/msm_top/units.rpt`
-after the run. Most of the negative figures there come from high fan-out
-nets that layout buffers (operand broadcast to 64 lanes, RAM address and
-enable pins), and the known issues list the one that is partly logic depth.
+Worst setup slack of each unit under an ideal clock with unbuffered nets
+(`build/synth/msm_top/units.rpt` of the same run):
+
+| unit | slack | worst endpoint |
+| --- | --- | --- |
+| off-chip reducer | −654 ps | accumulator adder, first stage |
+| on-chip reducer | −515 ps | accumulator RAM read address |
+| front end | −370 ps | index stream buffer's fill count |
+| merger | −188 ps | FP32 adder, first stage |
+| output | −109 ps | write-data FIFO's fill count, from the host port's `wready` |
+| on-chip tier | −78 ps | row line register |
+| status | −66 ps | overflow counter |
+| landing buffer | −45 ps | lines-used count |
+| scheduler | +84 ps | history index RAM write data |
+| read engine | +271 ps | free-ID count |
+| placement | +320 ps | metadata stage |
+| registers | +694 ps | idle register |
+
+Most of the negative figures come from high fan-out nets that layout
+buffers (operand broadcast to 64 lanes, RAM address and enable pins), and
+the estimate of the layout, which buffers them, meets the clock with +24 ps.
+The known issues list the paths under 5% of the period and the one that is
+partly logic depth.
 
 Layout of the reduced build (two tier banks and a 16 KB landing buffer, from
 the same RTL, config and constraints), ASAP7 at 450 MHz (`make pnr`):
