@@ -139,11 +139,12 @@ PNR_EQ_RSS     ?= 8
 PNR_SIM_TEST   ?= bf16_single_table
 PNR_SIM_SEED   ?= 1
 
-.PHONY: pnr pnr-synth pnr-flow pnr-report pnr-eqcheck pnr-gatesim pnr-gatesim-reset pnr-gatesim-test pnr-times
+.PHONY: pnr pnr-synth pnr-flow pnr-report pnr-eqcheck pnr-gatesim pnr-gatesim-reset pnr-gatesim-test pnr-gatesim-fault \
+  pnr-times
 
 # every check runs, and any one that fails or cannot run fails the target
 pnr: pnr-synth pnr-flow
-	$(MAKE) --no-print-directory -k pnr-report pnr-eqcheck pnr-gatesim; status=$$?; \
+	$(MAKE) --no-print-directory -k pnr-report pnr-eqcheck pnr-gatesim pnr-gatesim-fault; status=$$?; \
 	  $(MAKE) --no-print-directory pnr-times; exit $$status
 
 pnr-synth: $(PNR_NETLIST)
@@ -263,3 +264,41 @@ pnr-unit:
 	$(PYTHON) scripts/pnr_report.py --stage $(PNR_UNIT_STAGE) $(PNR_UNIT_FLOW_DIR)/reports/$(PNR_UNIT_VARIANT); \
 	  status=$$?; $(PYTHON) scripts/pnr_report.py --times $(PNR_UNIT_FLOW_DIR)/logs/$(PNR_UNIT_VARIANT) \
 	  $(PNR_UNIT_SYNTH)/synth.log || status=1; exit $$status
+
+# planted faults: each copy of the netlist carries one fault from the list,
+# and the run named for it must end with the testbench's own failing verdict
+# (a build error, a crash or a missing verdict is no catch). The netlist
+# builds of the harness take over 5 GB each, so they run one at a time.
+PNR_FAULT_DIR  := $(PNR_DIR)/fault
+PNR_FAULTS     := dv/gate/faults.txt
+PNR_FAULT_LIST  = $(shell awk '!/^\#/ && $$2 == "$(1)" {print $$1}' $(PNR_FAULTS))
+
+pnr-gatesim-fault: pnr-gatesim
+	test -n "$(call PNR_FAULT_LIST,reset)" && test -n "$(call PNR_FAULT_LIST,test)" || \
+	  { echo "FAIL planted faults: $(PNR_FAULTS) needs faults for both the reset run and the test"; exit 1; }
+	rm -rf $(PNR_FAULT_DIR)
+	$(PYTHON) scripts/netlist_fault.py --netlist $(PNR_ROUTED) --faults $(PNR_FAULTS) \
+	  --models $(PNR_CELL_MODELS) $(shell cat $(MACROS_F)) --out $(PNR_FAULT_DIR)
+	status=0; \
+	for fault in $(call PNR_FAULT_LIST,reset); do \
+	  $(POPPY) sim -nospecify --timescale 1ns/1ps rtl/msm_pkg.sv $(PNR_FAULT_DIR)/$$fault.v \
+	    $(PNR_CELL_MODELS) $(shell cat $(MACROS_F)) dv/gate/tb_gate_reset.sv --top tb_gate_reset \
+	    > $(PNR_FAULT_DIR)/$$fault.log 2>&1; \
+	  if grep -q '^FAIL gate reset' $(PNR_FAULT_DIR)/$$fault.log; then \
+	    echo "CAUGHT $$fault by the reset run: $$(grep -m1 -o 'in reset.*\|after reset.*\|register 0x.*' $(PNR_FAULT_DIR)/$$fault.log)"; \
+	  else echo "MISSED $$fault: the reset run gave no failing verdict, see $(PNR_FAULT_DIR)/$$fault.log"; status=1; fi; \
+	done; \
+	for fault in $(call PNR_FAULT_LIST,test); do \
+	  if ! $(POPPY) verilate $(DV_VERILATOR_FLAGS) -CFLAGS "$(DV_REDUCED_DEFINES)" -Mdir $(PNR_FAULT_DIR)/$$fault.obj -o tb \
+	      $(PNR_FAULT_DIR)/$$fault.v $(PNR_CELL_MODELS) $(shell cat $(MACROS_F)) $(abspath $(DV_TB_SRC) $(DV_MODEL_SRC)) \
+	      > $(PNR_FAULT_DIR)/$$fault.build.log 2>&1; then \
+	    echo "MISSED $$fault: the build failed, see $(PNR_FAULT_DIR)/$$fault.build.log"; status=1; continue; fi; \
+	  $(PNR_FAULT_DIR)/$$fault.obj/tb +test=$(PNR_SIM_TEST) +seed=$(PNR_SIM_SEED) +verilator+rand+reset+2 \
+	    > $(PNR_FAULT_DIR)/$$fault.log 2>&1; \
+	  if grep -q '^FAIL $(PNR_SIM_TEST) ' $(PNR_FAULT_DIR)/$$fault.log && \
+	     grep -q 'ERROR @[0-9]*: stream: .* word 0x[0-9a-f]*, expected 0x' $(PNR_FAULT_DIR)/$$fault.log; then \
+	    echo "CAUGHT $$fault by $$(grep -m1 '^FAIL $(PNR_SIM_TEST) ' $(PNR_FAULT_DIR)/$$fault.log), vector data differs from the model"; \
+	  else echo "MISSED $$fault: $(PNR_SIM_TEST) gave no data mismatch, see $(PNR_FAULT_DIR)/$$fault.log"; status=1; fi; \
+	  rm -rf $(PNR_FAULT_DIR)/$$fault.obj; \
+	done; \
+	exit $$status
