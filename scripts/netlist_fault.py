@@ -108,26 +108,24 @@ class Netlist:
         return self.driver.get(net)
 
     def cone(self, net):
-        """Combinational cells behind a net, nearest first, with the depth of each."""
+        """Combinational cells behind a net, nearest first: depth, and whether the cell feeds nothing else."""
         seen = set()
         order = []
-        queue = deque([(net, 0)])
+        queue = deque([(net, 0, True)])
         while queue:
-            current, depth = queue.popleft()
+            current, depth, private = queue.popleft()
             index = self.source(current)
             if index is None or index in seen or self.sequential(index):
                 continue
             seen.add(index)
-            order.append((index, depth))
             outputs = self.cells[self.instances[index][0]][0]
-            for pin, source, _, _ in self.pins(index):
+            pins = self.pins(index)
+            private = private and all(self.loads.get(net, 0) == 1 for pin, net, _, _ in pins if pin in outputs)
+            order.append((index, depth, private))
+            for pin, source, _, _ in pins:
                 if pin not in outputs:
-                    queue.append((source, depth + 1))
+                    queue.append((source, depth + 1, private))
         return order
-
-    def sole_fanout(self, index):
-        outputs = self.cells[self.instances[index][0]][0]
-        return all(self.loads.get(net, 0) == 1 for pin, net, _, _ in self.pins(index) if pin in outputs)
 
     def reset_level(self, net, reset, memo, depth=0):
         """Inactive level of a net of the reset tree, or None for any other net."""
@@ -175,9 +173,9 @@ def complement(cells, cell):
 
 def plant_complement(netlist, pattern):
     for register in netlist.registers(pattern):
-        for index, depth in netlist.cone(netlist.data_input(register)):
+        for index, depth, private in netlist.cone(netlist.data_input(register)):
             cell, name, start, end = netlist.instances[index]
-            if not netlist.sole_fanout(index):
+            if not private:
                 continue
             replacement = complement(netlist.cells, cell)
             if replacement:
@@ -186,16 +184,16 @@ def plant_complement(netlist, pattern):
                 register_name = netlist.instances[register][1]
                 return edit, (f"cell {name} ({cell}) replaced by {replacement}, {depth} levels before "
                               f"register {register_name}")
-    raise FaultError(f"no cell with a complement in the input cone of {pattern}")
+    raise FaultError(f"no cell with a complement feeds only a register matching {pattern}")
 
 
 def plant_reset(netlist, pattern, reset):
     memo = {}
     for register in netlist.registers(pattern):
-        for index, depth in netlist.cone(netlist.data_input(register)):
+        for index, depth, private in netlist.cone(netlist.data_input(register)):
             cell, name, start, end = netlist.instances[index]
             outputs = netlist.cells[cell][0]
-            if not netlist.sole_fanout(index):
+            if not private:
                 continue
             tied = []
             text = netlist.text[start:end]
@@ -209,7 +207,7 @@ def plant_reset(netlist, pattern, reset):
                 description = (f"reset pins of cell {name} ({cell}) tied inactive ({', '.join(reversed(tied))}), "
                                f"{depth} levels before register {register_name}")
                 return (start, end, text), description
-    raise FaultError(f"no reset gate of its own in the input cone of {pattern}")
+    raise FaultError(f"no gate on the reset tree feeds only a register matching {pattern}")
 
 
 def read_faults(path):
