@@ -285,7 +285,7 @@ pnr-gatesim-fault: pnr-gatesim
 	    $(PNR_CELL_MODELS) $(shell cat $(MACROS_F)) dv/gate/tb_gate_reset.sv --top tb_gate_reset \
 	    > $(PNR_FAULT_DIR)/$$fault.log 2>&1; \
 	  if grep -q '^FAIL gate reset' $(PNR_FAULT_DIR)/$$fault.log; then \
-	    echo "CAUGHT $$fault by the reset run: $$(grep -m1 -o 'in reset.*\|after reset.*\|register 0x.*' $(PNR_FAULT_DIR)/$$fault.log)"; \
+	    echo "CAUGHT $$fault: FAIL gate reset, $$(grep -m1 -o 'in reset.*\|after reset.*\|register 0x.*' $(PNR_FAULT_DIR)/$$fault.log)"; \
 	  else echo "MISSED $$fault: the reset run gave no failing verdict, see $(PNR_FAULT_DIR)/$$fault.log"; status=1; fi; \
 	done; \
 	for fault in $(call PNR_FAULT_LIST,test); do \
@@ -297,7 +297,7 @@ pnr-gatesim-fault: pnr-gatesim
 	    > $(PNR_FAULT_DIR)/$$fault.log 2>&1; \
 	  if grep -q '^FAIL $(PNR_SIM_TEST) ' $(PNR_FAULT_DIR)/$$fault.log && \
 	     grep -q 'ERROR @[0-9]*: stream: .* word 0x[0-9a-f]*, expected 0x' $(PNR_FAULT_DIR)/$$fault.log; then \
-	    echo "CAUGHT $$fault by $$(grep -m1 '^FAIL $(PNR_SIM_TEST) ' $(PNR_FAULT_DIR)/$$fault.log), vector data differs from the model"; \
+	    echo "CAUGHT $$fault: $$(grep -m1 '^FAIL $(PNR_SIM_TEST) ' $(PNR_FAULT_DIR)/$$fault.log), vector data differs from the model"; \
 	  else echo "MISSED $$fault: $(PNR_SIM_TEST) gave no data mismatch, see $(PNR_FAULT_DIR)/$$fault.log"; status=1; fi; \
 	  rm -rf $(PNR_FAULT_DIR)/$$fault.obj; \
 	done; \
