@@ -401,10 +401,10 @@ the table records. A survivor needs a killing test, an equivalence proof
      - Open rows
    * - ``m01`` to ``m30`` (29 rows)
      - 24
-     - 1
+     - 3
      - 2
-     - 2
-     - ``m04``, ``m12``
+     - 0
+     -
    * - ``m31`` to ``m61`` (30 rows)
      - 27
      - 0
@@ -418,18 +418,26 @@ the table records. A survivor needs a killing test, an equivalence proof
      - 0
      -
 
-``m22`` and ``m36`` left the table because their lines are gone. ``m13`` is
-proved equivalent by ``make mutants-eqy``, whose proof takes about ten
-minutes, so it stays out of CI. ``m14`` and ``m26`` are waived with the
-reasons in ``dv/mutants/waivers.tsv``. The open rows are out of CI:
+``m22`` and ``m36`` left the table because their lines are gone. ``m04``,
+``m12`` and ``m13`` are proved equivalent by ``make mutants-eqy`` and stay
+out of CI, because ``m13``'s proof takes about 15 minutes:
 
-- ``m04`` changes a sequence compare in the front end's dispatch that differs
-  only when a bag's rows lag by 16,384 or more, which the result queue cannot
-  reach. No test can reach it and no proof is written.
+- ``m04`` changes the sign bit of a sequence compare in the front end's
+  dispatch to the bit below it. The two differ only when a bag's rows lag by
+  16,384 or more, and the result queue (8 bags) and the specification's
+  bag length (1,024 rows) keep the gap between -8 and 8,206. The proof
+  (``dv/mutants/eqy/m04.sby``, a SymbiYosys induction on the planted copy,
+  15 s) shows the planted compare equal to the design's in every reachable
+  state, under the bag framing and the bag length limit. It names the
+  dispatch's sequence width (16) and queue depth (8), and needs revising if
+  they change.
 - ``m12`` changes the reset value of the register port's read data, seen only
-  while ``rvalid`` is low. Its proof compares the read data under ``rvalid``,
-  and did not finish within 3,600 s through the mutant runner on the shared
-  machine.
+  while ``rvalid`` is low. Its proof (``m12.eqy``, about 100 s) compares the
+  read data while ``rvalid`` is high.
+
+``m14`` and ``m26`` are waived with the reasons in
+``dv/mutants/waivers.tsv``. The open rows are out of CI:
+
 - ``m51`` changes which path the merger favours at its first conflict after
   reset. ``m58`` and ``m59`` change the smoothing of the read engine's latency
   estimate. None of them changes a result, an order or a specified figure,

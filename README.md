@@ -86,12 +86,12 @@ tests in the event-driven simulator as well as in Verilator.
 
 Outside CI, and run by their own targets: the performance runs on seeds 2
 and 3 (`make perf`; CI runs seed 1 inside `make test`), line and branch
-coverage (`make coverage`), the proof of mutant m13 (`make mutants-eqy`), the
+coverage (`make coverage`), the proofs of mutants m04, m12 and m13 (`make mutants-eqy`), the
 planted proof faults p01 to p04 (`make prove-rde-fault`,
 `make prove-merger-fault`, `make prove-landing-fault`), the landing proof
 tasks whose induction does not finish (`make prove PROVE_TASKS=landing.ring`
-and the like), synthesis and layout. Mutants m04, m12, m51, m58 and m59 have
-no target that kills them and stay out of CI (see the known issues).
+and the like), synthesis and layout. Mutants m51, m58 and m59 have no
+target that kills them and stay out of CI (see the known issues).
 A clean `.ci/run` from a fresh clone took 31 minutes on an 8-core machine:
 about 12 for lint, elab, the tests and the proofs side by side, and 19 for
 the 53 mutants marked for CI.
@@ -126,7 +126,7 @@ Verification:
 | branches of `rtl/` covered | 90% | 99.6% (1,187 of 1,192), reduced-size top build | `make coverage` |
 | cover properties reached | all | 23 of 23 | `make coverage` |
 | properties proved unbounded | all listed | ID pool and merger in full; landing slots, reader order and credits assuming the ring invariants; the other landing properties to 10 cycles (see known issues) | `make prove` |
-| planted test bugs killed, proved equivalent or waived | every row | 51 of 59 drawn rows killed, 1 proved equivalent, 2 waived, 5 open; 4 of 4 planted proof faults caught | `make mutants`, `make mutants-eqy` |
+| planted test bugs killed, proved equivalent or waived | every row | 51 of 59 drawn rows killed, 3 proved equivalent, 2 waived, 3 open; 4 of 4 planted proof faults caught | `make mutants`, `make mutants-eqy` |
 
 Synthesis at the ASAP7 slow corner, 2,222 ps (450 MHz), full size
 (`make synth`):
@@ -235,10 +235,10 @@ not run, unmet or weaker than it should be.
   review tests. Uncovered groups and their reasons are listed in the
   verification document.
 - Mutants m51, m58 and m59 survive every top-level test and are kept out of
-  CI; both waivers are already used (m14, m26). m04 (a sequence compare in
-  the front end's dispatch, which differs only at a gap of 16,384 rows) has
-  no test and no proof. m12's equivalence proof did not finish within 3,600 s
-  through the mutant runner on the loaded machine (`make mutants-eqy`).
+  CI; both waivers are already used (m14, m26). m04's equivalence proof is
+  a SymbiYosys induction on the planted copy rather than an equivalence
+  check, because it needs the bag length limit as an assumption; it holds
+  for bags of at most 1,024 rows, the specification's limit.
 - The line and branch figure, the second mutant set's results and the proof
   times were measured on a machine shared by several jobs, so run times are
   inflated.
