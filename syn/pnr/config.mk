@@ -45,13 +45,13 @@ export SKIP_LAST_GASP    = 1
 
 # Setup repair after the clock tree is skipped: over 14,000 endpoints fail
 # after placement, and in the first layout run the repair made the worst path
-# worse and had not finished when it was stopped. Hold is repaired in the hook.
+# worse and had not finished when it was stopped. Hold is repaired in the
+# hook, and setup after global route.
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL           = $(PNR_CONFIG_DIR)/cts_hook.tcl
 
-# global route keeps the netlist that the clock-tree hook left, because a
-# repair pass over the whole block outlasts the run
-export SKIP_INCREMENTAL_REPAIR = 1
+# setup is repaired once, on the parasitics of the global route
+export SKIP_INCREMENTAL_REPAIR = 0
 
 # per-corner figures after global route and after the final extraction
 export POST_GLOBAL_ROUTE_TCL = $(PNR_CONFIG_DIR)/grt_hook.tcl
