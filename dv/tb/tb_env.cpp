@@ -361,17 +361,30 @@ void TableMemory::sample() {
 // register port
 
 void RegisterDriver::reset() {
-  current_ = nullptr;
+  write_ = nullptr;
+  read_ = nullptr;
   b_check_.reset();
   r_check_.reset();
 }
 
 void RegisterDriver::start(Access* access, bool immediate) {
-  current_ = access;
-  address_sent_ = false;
-  data_sent_ = false;
-  address_delay_ = immediate ? 0 : env_.random().below(3);
-  data_delay_ = immediate ? 0 : env_.random().below(3);
+  // both delays are drawn for either kind, so the random sequence does not
+  // depend on the mix of accesses
+  const uint32_t address_delay = immediate ? 0 : env_.random().below(3);
+  const uint32_t data_delay = immediate ? 0 : env_.random().below(3);
+  if (access->write) {
+    if (write_) env_.error("axil: a write started while another is outstanding");
+    write_ = access;
+    aw_sent_ = false;
+    w_sent_ = false;
+    aw_delay_ = address_delay;
+    w_delay_ = data_delay;
+  } else {
+    if (read_) env_.error("axil: a read started while another is outstanding");
+    read_ = access;
+    ar_sent_ = false;
+    ar_delay_ = address_delay;
+  }
 }
 
 void RegisterDriver::drive(Vmsm_top& top) {
@@ -383,31 +396,32 @@ void RegisterDriver::drive(Vmsm_top& top) {
   rready_ = active && env_.random().chance(env_.traffic.axil_ready);
   top.s_axil_bready = bready_;
   top.s_axil_rready = rready_;
-  if (!current_ || !active) return;
-  if (current_->write) {
-    if (!address_sent_) {
-      if (address_delay_) {
-        --address_delay_;
+  if (!active) return;
+  if (write_) {
+    if (!aw_sent_) {
+      if (aw_delay_) {
+        --aw_delay_;
       } else {
         top.s_axil_awvalid = 1;
-        top.s_axil_awaddr = current_->address;
+        top.s_axil_awaddr = write_->address;
       }
     }
-    if (!data_sent_) {
-      if (data_delay_) {
-        --data_delay_;
+    if (!w_sent_) {
+      if (w_delay_) {
+        --w_delay_;
       } else {
         top.s_axil_wvalid = 1;
-        top.s_axil_wdata = current_->data;
-        top.s_axil_wstrb = current_->strobe;
+        top.s_axil_wdata = write_->data;
+        top.s_axil_wstrb = write_->strobe;
       }
     }
-  } else if (!address_sent_) {
-    if (address_delay_) {
-      --address_delay_;
+  }
+  if (read_ && !ar_sent_) {
+    if (ar_delay_) {
+      --ar_delay_;
     } else {
       top.s_axil_arvalid = 1;
-      top.s_axil_araddr = current_->address;
+      top.s_axil_araddr = read_->address;
     }
   }
 }
@@ -417,31 +431,29 @@ void RegisterDriver::sample(Vmsm_top& top) {
   r_check_.sample(env_, top.s_axil_rvalid, rready_, {top.s_axil_rdata, top.s_axil_rresp});
   const bool b_fire = top.s_axil_bvalid && bready_;
   const bool r_fire = top.s_axil_rvalid && rready_;
-  if (!current_) {
-    if (b_fire) env_.error("axil: write response with no write outstanding");
-    if (r_fire) env_.error("axil: read data with no read outstanding");
-    return;
-  }
-  if (current_->write) {
-    if (top.s_axil_awvalid && top.s_axil_awready) address_sent_ = true;
-    if (top.s_axil_wvalid && top.s_axil_wready) data_sent_ = true;
-    if (r_fire) env_.error("axil: read data during a write");
+  if (write_) {
+    if (top.s_axil_awvalid && top.s_axil_awready) aw_sent_ = true;
+    if (top.s_axil_wvalid && top.s_axil_wready) w_sent_ = true;
     if (b_fire) {
-      if (!address_sent_ || !data_sent_) env_.error("axil: write response before address and data");
-      current_->resp = top.s_axil_bresp;
-      current_->done = true;
-      current_ = nullptr;
+      if (!aw_sent_ || !w_sent_) env_.error("axil: write response before address and data");
+      write_->resp = top.s_axil_bresp;
+      write_->done = true;
+      write_ = nullptr;
     }
-  } else {
-    if (top.s_axil_arvalid && top.s_axil_arready) address_sent_ = true;
-    if (b_fire) env_.error("axil: write response during a read");
+  } else if (b_fire) {
+    env_.error("axil: write response with no write outstanding");
+  }
+  if (read_) {
+    if (top.s_axil_arvalid && top.s_axil_arready) ar_sent_ = true;
     if (r_fire) {
-      if (!address_sent_) env_.error("axil: read data before the address");
-      current_->resp = top.s_axil_rresp;
-      current_->read_data = top.s_axil_rdata;
-      current_->done = true;
-      current_ = nullptr;
+      if (!ar_sent_) env_.error("axil: read data before the address");
+      read_->resp = top.s_axil_rresp;
+      read_->read_data = top.s_axil_rdata;
+      read_->done = true;
+      read_ = nullptr;
     }
+  } else if (r_fire) {
+    env_.error("axil: read data with no read outstanding");
   }
 }
 

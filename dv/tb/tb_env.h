@@ -206,7 +206,8 @@ class TableMemory {
   StabilityCheck ar_check_;
 };
 
-// AXI4-Lite manager on the register port, one access at a time
+// AXI4-Lite manager on the register port, one write and one read at a time,
+// each on its own channels, so a read may overlap a write
 class RegisterDriver {
  public:
   explicit RegisterDriver(Env& env) : env_(env), b_check_("axil b"), r_check_("axil r") {}
@@ -221,17 +222,20 @@ class RegisterDriver {
   };
   void reset();
   void start(Access* access, bool immediate = false);
-  bool busy() const { return current_ != nullptr; }
+  bool busy() const { return write_ != nullptr || read_ != nullptr; }
   void drive(Vmsm_top& top);
   void sample(Vmsm_top& top);
 
  private:
   Env& env_;
-  Access* current_ = nullptr;
-  bool address_sent_ = false;
-  bool data_sent_ = false;
-  uint32_t address_delay_ = 0;
-  uint32_t data_delay_ = 0;
+  Access* write_ = nullptr;
+  Access* read_ = nullptr;
+  bool aw_sent_ = false;
+  bool w_sent_ = false;
+  bool ar_sent_ = false;
+  uint32_t aw_delay_ = 0;
+  uint32_t w_delay_ = 0;
+  uint32_t ar_delay_ = 0;
   bool bready_ = false;
   bool rready_ = false;
   StabilityCheck b_check_;
