@@ -1,4 +1,7 @@
 #include <cstdint>
+#include <cstdio>
+#include <optional>
+#include <string>
 #include <vector>
 
 #include "tb_scenario.h"
@@ -180,6 +183,73 @@ void test_cover_long_interval(Env& env) {
   bench.run(0xCD, uses, bags);
 }
 
+// a register write with every strobe high, its response checked against the
+// register model, sent without the driver's random delays
+void write_now(Env& env, uint32_t address, uint32_t data) {
+  const uint8_t predicted = env.registers.write(address, data, 0xF);
+  RegisterDriver::Access access;
+  access.write = true;
+  access.address = address;
+  access.data = data;
+  env.axil.start(&access, true);
+  env.wait_until([&] { return access.done; }, 20000, "register write response");
+  if (access.resp != predicted) {
+    char text[120];
+    std::snprintf(text, sizeof text, "write 0x%04x: response %u, expected %u", address, access.resp, predicted);
+    env.error(text);
+  }
+}
+
+// a read of a job-ring word and of IRQ_ENABLE sent zero to three cycles after
+// a write of the same register, so that the two meet inside the block, returns
+// the old or the new value, and a later read returns the new one
+void test_cover_register_overlap(Env& env) {
+  env.traffic.axil_ready = 1.0;
+  start(env);
+  Random& random = env.random();
+  const uint32_t ring_word = msm::reg::kRing + 64 * 5 + 4 * 3;
+  env.write_checked(ring_word, static_cast<uint32_t>(random.next()));
+  for (uint32_t lag = 0; lag < 4; ++lag) {
+    for (uint32_t address : {ring_word, msm::reg::kIrqEnable}) {
+      std::optional<uint32_t> old_value;
+      env.registers.read(address, old_value);
+      const uint32_t data = static_cast<uint32_t>(random.next());
+      const uint8_t write_resp = env.registers.write(address, data, 0xF);
+      std::optional<uint32_t> new_value;
+      const uint8_t read_resp = env.registers.read(address, new_value);
+      if (!old_value || !new_value) {
+        env.error("test construction: the register model does not hold the register");
+        return;
+      }
+
+      RegisterDriver::Access write;
+      write.write = true;
+      write.address = address;
+      write.data = data;
+      RegisterDriver::Access read;
+      read.address = address;
+      env.axil.start(&write, true);
+      env.run(lag);
+      env.axil.start(&read, true);
+      env.wait_until([&] { return write.done && read.done; }, 20000, "overlapping write and read");
+
+      char text[160];
+      if (write.resp != write_resp || read.resp != read_resp) {
+        std::snprintf(text, sizeof text, "0x%04x lag %u: responses %u and %u, expected %u and %u", address, lag,
+                      write.resp, read.resp, write_resp, read_resp);
+        env.error(text);
+      }
+      if (read.read_data != *old_value && read.read_data != *new_value) {
+        std::snprintf(text, sizeof text, "0x%04x lag %u: read 0x%08x, neither the old 0x%08x nor the new 0x%08x",
+                      address, lag, read.read_data, *old_value, *new_value);
+        env.error(text);
+      }
+      env.read_checked(address);
+    }
+  }
+  finish(env);
+}
+
 const TestRegistration registration({
     {"cover_sched_cases", test_cover_sched_cases, 600000},
     {"cover_landing_credits", test_cover_landing_credits, 800000},
@@ -190,6 +260,7 @@ const TestRegistration registration({
     {"cover_long_latency", test_cover_long_latency, 600000},
     {"cover_memory_bitmap", test_cover_memory_bitmap, 800000},
     {"cover_long_interval", test_cover_long_interval, 1500000},
+    {"cover_register_overlap", test_cover_register_overlap, 200000},
 });
 
 }  // namespace
