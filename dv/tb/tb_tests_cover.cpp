@@ -200,6 +200,15 @@ void write_now(Env& env, uint32_t address, uint32_t data) {
   }
 }
 
+void wait_halted(Env& env) {
+  env.wait_until(
+      [&] {
+        return (env.read(msm::reg::kStatus) & (msm::reg::kStatusIdle | msm::reg::kStatusHalted)) ==
+               (msm::reg::kStatusIdle | msm::reg::kStatusHalted);
+      },
+      2000000, "STATUS.halted");
+}
+
 // a read of a job-ring word and of IRQ_ENABLE sent zero to three cycles after
 // a write of the same register, so that the two meet inside the block, returns
 // the old or the new value, and a later read returns the new one
@@ -250,6 +259,72 @@ void test_cover_register_overlap(Env& env) {
   finish(env);
 }
 
+// stops that land at every step of a job's intake, first while a third job
+// waits for a table-descriptor half behind a stalled job and a queued one,
+// then one cycle later each time after the RING_PROD write of a single job
+// whose table list answers after a fixed latency. A job is either taken and
+// complete at STATUS.halted, or left with at most its table list read and run
+// once intake reopens.
+void test_cover_stop_intake(Env& env) {
+  env.traffic.host_fixed_latency = true;
+  env.traffic.host_fixed_cycles = 40;
+  env.traffic.axil_ready = 1.0;
+  Bench bench(env);
+  const msm::MapEntry entry = bench.place_mixed(4, 64, 2, 24);
+  const uint32_t rows = table_rows(entry);
+
+  Bags long_bags;
+  for (uint32_t s = 0; s < 600; ++s) long_bags.push_back({bench.work.random_bag(env.random().range(0, 3), rows)});
+  env.submit(bench.job(0xCE0, {TableUse{4}}, long_bags), false);
+  for (uint32_t j = 1; j < 3; ++j) {
+    Bags bags;
+    for (uint32_t s = 0; s < 3; ++s) bags.push_back({bench.work.random_bag(env.random().range(0, 3), rows)});
+    env.submit(bench.job(0xCE0 + j, {TableUse{4}}, bags), false);
+  }
+  env.sink.hold = true;
+  env.advance_producer();
+  env.run(8000);
+  const JobRecord& waiting = *env.jobs[2];
+  if (!env.host.lines_read.count(env.jobs[1]->result.desc.table_list / 64) ||
+      env.host.lines_read.count(waiting.result.desc.table_list / 64)) {
+    env.error("test construction: the third job is not waiting for a descriptor half");
+  }
+  write_now(env, msm::reg::kCtrl, msm::reg::kCtrlEnable | msm::reg::kCtrlStop);
+  env.run(200);
+  env.sink.hold = false;
+  wait_halted(env);
+  env.poll_consumer();
+  if (env.jobs_done != 2) env.error(std::to_string(env.jobs_done) + " jobs completed at STATUS.halted, expected 2");
+  check_not_taken(env, waiting);
+  env.write_checked(msm::reg::kCtrl, msm::reg::kCtrlEnable);
+  finish(env);
+
+  uint32_t taken = 0;
+  uint32_t left = 0;
+  for (uint32_t lag = 0; lag < 100; ++lag) {
+    Bags bags;
+    for (uint32_t s = 0; s < 2; ++s) bags.push_back({bench.work.random_bag(env.random().range(1, 4), rows)});
+    env.submit(bench.job(0xD00 + lag, {TableUse{4}}, bags), false);
+    const size_t done_before = env.jobs_done;
+    env.advance_producer();
+    env.run(lag);
+    write_now(env, msm::reg::kCtrl, msm::reg::kCtrlEnable | msm::reg::kCtrlStop);
+    wait_halted(env);
+    env.poll_consumer();
+    if (env.jobs_done == done_before + 1) {
+      ++taken;
+    } else {
+      ++left;
+      check_not_taken(env, *env.jobs.back());
+    }
+    env.write_checked(msm::reg::kCtrl, msm::reg::kCtrlEnable);
+    finish(env);
+  }
+  std::printf("  %u jobs taken before the stop, %u left in the ring\n", taken, left);
+  if (!taken || !left) env.error("test construction: the stops did not span the intake of a job");
+  check_landing_idle(env);
+}
+
 const TestRegistration registration({
     {"cover_sched_cases", test_cover_sched_cases, 600000},
     {"cover_landing_credits", test_cover_landing_credits, 800000},
@@ -261,6 +336,7 @@ const TestRegistration registration({
     {"cover_memory_bitmap", test_cover_memory_bitmap, 800000},
     {"cover_long_interval", test_cover_long_interval, 1500000},
     {"cover_register_overlap", test_cover_register_overlap, 200000},
+    {"cover_stop_intake", test_cover_stop_intake, 2000000},
 });
 
 }  // namespace
