@@ -380,12 +380,55 @@ void test_random_ecc(Env& env) {
   }
 }
 
+// a bag of eight sixteen-line on-chip rows with a single-bit error on every
+// line, so 128 corrected lines are read back to back, each the first read
+// after its error and counted once in ECC_CORR
+void test_ecc_corrected_burst(Env& env) {
+  Bench bench(env);
+  const msm::MapEntry entry = bench.place(33, 256, {{8, Tier::kOnChip, RowFormat::kFp32}});
+  bench.work.flush_tier();
+  uint32_t lines = 0;
+  for (uint32_t row = 0; row < 8; ++row) {
+    for (uint32_t offset = 0; offset < 16; ++offset) {
+      env.inject_ecc(row_line(env, entry, row, offset), env.random().below(8), env.random().below(msm::kCodeBits));
+      ++lines;
+    }
+  }
+  const uint64_t before = env.ecc_corr_min;
+  Bags bags(1);
+  bags[0].push_back({0, 1, 2, 3, 4, 5, 6, 7});
+  bench.run(0x330, {TableUse{33}}, bags);
+  if (env.ecc_corr_min != before + lines) env.error("test construction: not every corrupted line was read once");
+  env.settle_scrubs(false);
+}
+
+// the same bag with a double-bit error on every line: 128 uncorrectable lines
+// back to back, each counted in ECC_UNCORR, and the bag poisoned
+void test_ecc_uncorrectable_burst(Env& env) {
+  Bench bench(env);
+  const msm::MapEntry entry = bench.place(34, 256, {{8, Tier::kOnChip, RowFormat::kFp32}});
+  bench.work.flush_tier();
+  std::set<std::pair<uint32_t, uint32_t>> bad;
+  for (uint32_t row = 0; row < 8; ++row) {
+    for (uint32_t offset = 0; offset < 16; ++offset) inject_double(env, row_line(env, entry, row, offset), env.random().below(8));
+    bad.insert({34, row});
+  }
+  const uint64_t before = env.expected_ecc_uncorr;
+  Bags bags(1);
+  bags[0].push_back({0, 1, 2, 3, 4, 5, 6, 7});
+  bench.run(0x331, {TableUse{34}}, bags);
+  if (env.expected_ecc_uncorr != before + 128) env.error("test construction: not every corrupted line was read once");
+  for (const auto& job : env.jobs) check_poisoned_bags(env, *job, bad);
+}
+
 const TestRegistration registration({
     {"ecc_corrected", test_ecc_corrected, 600000},
     {"ecc_uncorrectable", test_ecc_uncorrectable, 400000},
     {"ecc_mixed_line", test_ecc_mixed_line, 400000},
     {"ecc_scrub_write", test_ecc_scrub_write, 400000},
     {"random_ecc", test_random_ecc, 600000},
+    {"ecc_corrected_burst", test_ecc_corrected_burst, 300000},
+    {"ecc_uncorrectable_burst", test_ecc_uncorrectable_burst, 300000},
 });
 
 }  // namespace
