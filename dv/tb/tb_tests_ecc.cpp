@@ -387,18 +387,16 @@ void test_ecc_corrected_burst(Env& env) {
   Bench bench(env);
   const msm::MapEntry entry = bench.place(33, 256, {{8, Tier::kOnChip, RowFormat::kFp32}});
   bench.work.flush_tier();
-  uint32_t lines = 0;
   for (uint32_t row = 0; row < 8; ++row) {
     for (uint32_t offset = 0; offset < 16; ++offset) {
       env.inject_ecc(row_line(env, entry, row, offset), env.random().below(8), env.random().below(msm::kCodeBits));
-      ++lines;
     }
   }
-  const uint64_t before = env.ecc_corr_min;
+  if (env.ecc_unread.size() != 128) env.error("test construction: 128 corrupted lines expected");
   Bags bags(1);
   bags[0].push_back({0, 1, 2, 3, 4, 5, 6, 7});
   bench.run(0x330, {TableUse{33}}, bags);
-  if (env.ecc_corr_min != before + lines) env.error("test construction: not every corrupted line was read once");
+  if (!env.ecc_unread.empty()) env.error("test construction: a corrupted line was not read");
   env.settle_scrubs(false);
 }
 
