@@ -29,8 +29,9 @@ because it makes the instrumented top-level model several times larger.
    * - Testbench
      - Runs
    * - top level, reduced size
-     - every test of ``make dv-test`` except the performance runs, on seed
-       1, and the random tests on seeds 2 to 4
+     - every test of ``make dv-test`` except the four performance runs, on
+       seed 1 (the directed, cover, ECC, job-overlap and review tests), and
+       the eight random tests on seeds 2 to 4
    * - landing buffer
      - 16 KB and 64 KB, seeds 1 to 3
    * - on-chip tier
@@ -47,12 +48,14 @@ The top-level model is built at the reduced size (``NUM_BANKS`` 2,
 the instrumented full-size model takes too long to compile. Its C++ is split
 into small files and functions (``--output-split``,
 ``--output-split-cfuncs``) and compiled with four jobs. The reduced size has
-the same logic with fewer tier banks and a smaller landing buffer. Three runs
-(``sched_settings`` and two seeds of the random BF16 tests) need more tier
-lines than the reduced tier has and end with test construction errors, but
-their counts still go into the merge. The read engine's ID pool of 128 cannot
-run dry at the reduced size, since the landing buffer has only 64 slots, so
-the read engine port has a unit testbench at the full landing size.
+the same logic with fewer tier banks and a smaller landing buffer. Four runs
+(``sched_settings``, ``random_bf16_sum`` on seeds 3 and 4 and
+``random_bf16_one_copy`` on seed 4) need more tier lines than the reduced tier
+has and end with test construction errors, and ``ecc_uncorrectable_burst``
+fails its counter check (a known failure), but the counts of all five still go
+into the merge. The read engine's ID pool of 128 cannot run dry at the reduced
+size, since the landing buffer has only 64 slots, so the read engine port has
+a unit testbench at the full landing size.
 
 Every source line and decision arm under ``rtl/`` counts, folded over
 instances. A line is covered when a statement block on it ran. Verilator
@@ -80,11 +83,11 @@ Results
      - Make target
    * - lines of ``rtl/``, top level at reduced size and unit testbenches
      - 90%
-     - 99.9% (2,964 of 2,966)
+     - 100.0% (3,042 of 3,042)
      - ``make coverage``
    * - branches of ``rtl/``, same runs
      - 90%
-     - 99.6% (1,187 of 1,192)
+     - 100.0% (1,225 of 1,225)
      - ``make coverage``
    * - cover properties reached
      - all
@@ -104,8 +107,8 @@ Exclusions
      - Generated constant table of 1,024 reciprocals, one case item per bag
        length. The tests reach the lengths they use, and every mean-pool
        result checks the entries it reads against the model.
-   * - ``msm_pkg.sv`` function ``hsiao_columns``, ``msm_fp32_mul.sv``
-       function ``tree_levels``, ``msm_fe_fetch.sv`` function ``stream_depth``
+   * - ``msm_fp32_mul.sv`` function ``tree_levels``, ``msm_fe_fetch.sv``
+       function ``stream_depth``
      - Constant functions evaluated at elaboration. Verilator folds them, so
        their counters never run.
    * - ``default`` arms of the state machines in ``msm_fe_job``,
@@ -124,30 +127,31 @@ Exclusions
 Uncovered code
 --------------
 
+Every line and branch outside the exclusions is covered. Three corners are
+reached only by directed tests written for them:
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
    * - Code
-     - Reason
-   * - ``msm_status``, update of the corrected ECC address
-     - Corrected ECC errors reach the status unit only in a top-level run.
-       The on-chip tier's testbench corrects errors, but no top-level test
-       flips tier bits yet. Waits on the top-level ECC tests.
-   * - ``msm_onchip``, saturation of the pending ECC event count
-     - Needs more than 15 corrected lines pending at once, that is two
-       corrected lines a cycle for over 15 cycles. No test streams rows over
-       that many damaged lines.
-   * - ``msm_fe_job``, a checked job that waits for a free table-descriptor
-       half
-     - Needs a third job to reach the decision while the first job's bag
-       walk still runs and the second job holds the other half. The
-       queued-job test (``cover_job_queue``) does not reach it. The
-       back-to-back job tests are the natural place for it.
+     - Reached by
+   * - ``msm_fe_job``, a job offer withdrawn while the job waits for a free
+       table-descriptor half, or after its table list was checked
+     - ``cover_stop_intake``, which stops intake while a third job waits
+       behind a stalled job and a queued one, and then at every cycle of a
+       single job's intake
    * - ``msm_regs``, a register read that waits for a job-ring write or a
        status write of the same cycle
-     - The testbench's register port runs one access at a time, so a read
-       never meets a write in the same cycle.
+     - ``cover_register_overlap``, whose register port sends a read zero to
+       three cycles after a write of the same register
+   * - ``msm_onchip``, saturation of the pending ECC event count
+     - ``ecc_uncorrectable_burst``, a known failure. Its 128 uncorrectable
+       lines are read two a cycle, the count saturates and events are lost,
+       so ``ECC_UNCORR`` counts 78 of the 128 reads. ``ecc_corrected_burst``
+       fails the same way at full size (``ECC_CORR`` counts 79 of 128). At
+       the reduced size it passes without reaching the saturation, because
+       every scrub write takes one of the two banks from the row reads.
 
 Cover properties
 ----------------
@@ -228,17 +232,17 @@ reached. The last column names the testbenches that reach it.
      - top level
    * - ``msm_onchip.c_ecc_corrected``
      - a tier read corrects a single-bit error
-     - on-chip tier
+     - top level, on-chip tier
    * - ``msm_onchip.c_ecc_uncorrectable``
      - a tier read finds an uncorrectable error
-     - on-chip tier
+     - top level, on-chip tier
    * - ``msm_onchip_scrub.c_cancel_queued``
      - a queued scrub is dropped because a load write hit its line
-     - on-chip tier
+     - top level, on-chip tier
    * - ``msm_onchip_scrub.c_cancel_candidate``
      - a scrub candidate, between its read and the queue, is dropped because
        a load write hit its line
-     - on-chip tier
+     - top level, on-chip tier
 
 A cover property that a planned test will reach can be listed in the
 exclusion file as ``cover:NAME`` with the test named in its reason. The report
