@@ -48,8 +48,8 @@ module msm_onchip
     input  logic                   s_axi_rready,
 
     // ecc events
-    output logic                   o_ecc_corr,
-    output logic                   o_ecc_uncorr,
+    output logic [   ECC_EV_W-1:0] o_ecc_corr,
+    output logic [   ECC_EV_W-1:0] o_ecc_uncorr,
     output logic [LINE_ADDR_W-1:0] o_ecc_addr,
     output logic                   o_idle
 );
@@ -62,7 +62,6 @@ module msm_onchip
   localparam int ROB_DEPTH = 16;
   localparam int ROB_IDX_W = $clog2(ROB_DEPTH);
   localparam int READ_STAGES = 5;
-  localparam int EV_W = 4;
   localparam int LOAD_WAIT_MAX = 12;
   localparam int SLOTS = 3;
   localparam int SLOT_LO = 0;
@@ -185,8 +184,8 @@ module msm_onchip
   logic [READ_STAGES*SLOTS-1:0] stage_busy;
 
   // ecc events
-  logic [             EV_W-1:0] corr_pend_r;
-  logic [             EV_W-1:0] uncorr_pend_r;
+  logic [         ECC_EV_W-1:0] corr_count_r;
+  logic [         ECC_EV_W-1:0] uncorr_count_r;
   logic [      TIER_LINE_W-1:0] ecc_addr_r;
 
   logic                         rows_idle;
@@ -577,14 +576,14 @@ module msm_onchip
     end
   end
 
-  // ecc events, one pulse per line, queued when several lines report at once
+  // ecc events, counted per cycle, because every slot may report each cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      corr_pend_r   <= '0;
-      uncorr_pend_r <= '0;
+      corr_count_r   <= '0;
+      uncorr_count_r <= '0;
     end else begin
-      corr_pend_r   <= ev_next(corr_pend_r, res_corr);
-      uncorr_pend_r <= ev_next(uncorr_pend_r, res_uncorr);
+      corr_count_r   <= ECC_EV_W'($countones(res_corr));
+      uncorr_count_r <= ECC_EV_W'($countones(res_uncorr));
     end
   end
 
@@ -600,15 +599,8 @@ module msm_onchip
     end
   end
 
-  function automatic logic [EV_W-1:0] ev_next(input logic [EV_W-1:0] pend,
-                                              input logic [SLOTS-1:0] events);
-    logic [EV_W:0] sum;
-    sum = {1'b0, pend} + (EV_W + 1)'($countones(events)) - (EV_W + 1)'(pend != '0);
-    return sum > (EV_W + 1)'({EV_W{1'b1}}) ? {EV_W{1'b1}} : sum[EV_W-1:0];
-  endfunction
-
-  assign o_ecc_corr   = corr_pend_r != '0;
-  assign o_ecc_uncorr = uncorr_pend_r != '0;
+  assign o_ecc_corr   = corr_count_r;
+  assign o_ecc_uncorr = uncorr_count_r;
   assign o_ecc_addr   = LINE_ADDR_W'(ecc_addr_r);
 
   // idle
@@ -621,7 +613,7 @@ module msm_onchip
   end
 
   assign o_idle = rows_idle && load_idle && scrub_idle && !m_valid_r && stage_busy == '0
-      && corr_pend_r == '0 && uncorr_pend_r == '0;
+      && corr_count_r == '0 && uncorr_count_r == '0;
 
 `ifndef SYNTHESIS
   logic [$clog2(LOAD_WAIT_MAX+1)-1:0] wop_wait_r;

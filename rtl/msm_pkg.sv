@@ -309,7 +309,10 @@ package msm_pkg;
     logic err;
   } sreg_rsp_t;
 
-  // counted events, one pulse each per cycle
+  // lines that the tier's ecc reports in one cycle, one per read slot at most
+  localparam int ECC_EV_W = 2;
+
+  // counted events of one cycle; the ecc fields count lines
   typedef struct packed {
     logic on_busy;
     logic on_stall;
@@ -320,8 +323,8 @@ package msm_pkg;
     logic off_row;
     logic bag_done;
     logic merge_hit;
-    logic ecc_corr;
-    logic ecc_uncorr;
+    logic [ECC_EV_W-1:0] ecc_corr;
+    logic [ECC_EV_W-1:0] ecc_uncorr;
     logic tbl0_beat;
     logic tbl1_beat;
     logic out_stall;

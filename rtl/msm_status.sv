@@ -49,6 +49,7 @@ module msm_status
   } counter_e;
 
   localparam int NUM_COUNTERS = 16;
+  localparam int CNT_INC_W = 2;
 
   // registered inputs
   stat_ev_t                     ev_r;
@@ -59,7 +60,7 @@ module msm_status
 
   // counters
   logic      [       CNT_W-1:0] counter_r     [NUM_COUNTERS];
-  logic      [NUM_COUNTERS-1:0] counter_inc;
+  logic      [   CNT_INC_W-1:0] counter_inc   [NUM_COUNTERS];
   logic      [             1:0] offered;
 
   // landing occupancy
@@ -106,7 +107,7 @@ module msm_status
       log_valid_r <= '0;
     end else begin
       ev_r        <= i_ev;
-      ecc_corr_r  <= i_ev.ecc_corr;
+      ecc_corr_r  <= i_ev.ecc_corr != '0;
       log_valid_r <= {i_out_log_valid, i_mg_log_valid, i_fe_log_valid};
     end
   end
@@ -122,22 +123,25 @@ module msm_status
   assign offered = 2'(log_valid_r[0]) + 2'(log_valid_r[1]) + 2'(log_valid_r[2]);
 
   always_comb begin
-    counter_inc                 = '0;
-    counter_inc[CNT_CYCLES]     = 1'b1;
-    counter_inc[CNT_ON_BUSY]    = ev_r.on_busy;
-    counter_inc[CNT_ON_STALL]   = ev_r.on_stall;
-    counter_inc[CNT_OFF_BUSY]   = ev_r.off_busy;
-    counter_inc[CNT_OFF_STALL]  = ev_r.off_stall;
-    counter_inc[CNT_OFF_WAIT]   = ev_r.off_wait;
-    counter_inc[CNT_ON_ROWS]    = ev_r.on_row;
-    counter_inc[CNT_OFF_ROWS]   = ev_r.off_row;
-    counter_inc[CNT_BAGS]       = ev_r.bag_done;
-    counter_inc[CNT_MERGES]     = ev_r.merge_hit;
-    counter_inc[CNT_ECC_CORR]   = ev_r.ecc_corr;
-    counter_inc[CNT_ECC_UNCORR] = ev_r.ecc_uncorr;
-    counter_inc[CNT_TBL0_BEATS] = ev_r.tbl0_beat;
-    counter_inc[CNT_TBL1_BEATS] = ev_r.tbl1_beat;
-    counter_inc[CNT_OUT_STALL]  = ev_r.out_stall;
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      counter_inc[i] = '0;
+    end
+    counter_inc[CNT_CYCLES]     = CNT_INC_W'(1);
+    counter_inc[CNT_ON_BUSY]    = CNT_INC_W'(ev_r.on_busy);
+    counter_inc[CNT_ON_STALL]   = CNT_INC_W'(ev_r.on_stall);
+    counter_inc[CNT_OFF_BUSY]   = CNT_INC_W'(ev_r.off_busy);
+    counter_inc[CNT_OFF_STALL]  = CNT_INC_W'(ev_r.off_stall);
+    counter_inc[CNT_OFF_WAIT]   = CNT_INC_W'(ev_r.off_wait);
+    counter_inc[CNT_ON_ROWS]    = CNT_INC_W'(ev_r.on_row);
+    counter_inc[CNT_OFF_ROWS]   = CNT_INC_W'(ev_r.off_row);
+    counter_inc[CNT_BAGS]       = CNT_INC_W'(ev_r.bag_done);
+    counter_inc[CNT_MERGES]     = CNT_INC_W'(ev_r.merge_hit);
+    counter_inc[CNT_ECC_CORR]   = CNT_INC_W'(ev_r.ecc_corr);
+    counter_inc[CNT_ECC_UNCORR] = CNT_INC_W'(ev_r.ecc_uncorr);
+    counter_inc[CNT_TBL0_BEATS] = CNT_INC_W'(ev_r.tbl0_beat);
+    counter_inc[CNT_TBL1_BEATS] = CNT_INC_W'(ev_r.tbl1_beat);
+    counter_inc[CNT_OUT_STALL]  = CNT_INC_W'(ev_r.out_stall);
+    counter_inc[CNT_ERRORS]     = offered;
   end
 
   always_ff @(posedge i_clk) begin
@@ -147,11 +151,7 @@ module msm_status
       end
     end else begin
       for (int i = 0; i < NUM_COUNTERS; i++) begin
-        if (i == int'(CNT_ERRORS)) begin
-          counter_r[i] <= counter_r[i] + CNT_W'(offered);
-        end else begin
-          counter_r[i] <= counter_r[i] + CNT_W'(counter_inc[i]);
-        end
+        counter_r[i] <= counter_r[i] + CNT_W'(counter_inc[i]);
       end
     end
   end

@@ -205,8 +205,8 @@ module msm_top
   sreg_req_t sreg_req;
   sreg_rsp_t sreg_rsp;
   stat_ev_t  ev;
-  logic      ecc_corr;
-  logic      ecc_uncorr;
+  logic [ECC_EV_W-1:0] ecc_corr;
+  logic [ECC_EV_W-1:0] ecc_uncorr;
   logic [LINE_ADDR_W-1:0] ecc_addr;
   logic      off_wait;
   logic      merge_hit;

@@ -51,8 +51,8 @@ module tb_onchip #(
   logic                     rlast;
   logic                     rvalid;
   logic                     rready;
-  logic                     ecc_corr;
-  logic                     ecc_uncorr;
+  logic   [   ECC_EV_W-1:0] ecc_corr;
+  logic   [   ECC_EV_W-1:0] ecc_uncorr;
   logic   [LINE_ADDR_W-1:0] ecc_addr;
   logic                     idle;
 
@@ -180,13 +180,11 @@ module tb_onchip #(
 
   always @(negedge clk) begin
     if (rst_n) begin
-      if (ecc_corr) begin
-        corr_events++;
+      if (ecc_corr != '0) begin
+        corr_events += int'(ecc_corr);
         last_corr_addr = int'(ecc_addr);
       end
-      if (ecc_uncorr) begin
-        uncorr_events++;
-      end
+      uncorr_events += int'(ecc_uncorr);
     end
   end
 
