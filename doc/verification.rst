@@ -51,9 +51,8 @@ into small files and functions (``--output-split``,
 the same logic with fewer tier banks and a smaller landing buffer. Four runs
 (``sched_settings``, ``random_bf16_sum`` on seeds 3 and 4 and
 ``random_bf16_one_copy`` on seed 4) need more tier lines than the reduced tier
-has and end with test construction errors, and ``ecc_uncorrectable_burst``
-fails its counter check (a known failure), but the counts of all five still go
-into the merge. The read engine's ID pool of 128 cannot run dry at the reduced
+has and end with test construction errors, but their counts still go into
+the merge. The read engine's ID pool of 128 cannot run dry at the reduced
 size, since the landing buffer has only 64 slots, so the read engine port has
 a unit testbench at the full landing size.
 
@@ -127,7 +126,7 @@ Exclusions
 Uncovered code
 --------------
 
-Every line and branch outside the exclusions is covered. Three corners are
+Every line and branch outside the exclusions is covered. Two corners are
 reached only by directed tests written for them:
 
 .. list-table::
@@ -145,13 +144,6 @@ reached only by directed tests written for them:
        status write of the same cycle
      - ``cover_register_overlap``, whose register port sends a read zero to
        three cycles after a write of the same register
-   * - ``msm_onchip``, saturation of the pending ECC event count
-     - ``ecc_uncorrectable_burst``, a known failure. Its 128 uncorrectable
-       lines are read two a cycle, the count saturates and events are lost,
-       so ``ECC_UNCORR`` counts 78 of the 128 reads. ``ecc_corrected_burst``
-       fails the same way at full size (``ECC_CORR`` counts 79 of 128). At
-       the reduced size it passes without reaching the saturation, because
-       every scrub write takes one of the two banks from the row reads.
 
 Cover properties
 ----------------
