@@ -133,32 +133,32 @@ Synthesis at the ASAP7 slow corner, 2,222 ps (450 MHz), full size
 
 | figure | value |
 | --- | --- |
-| cells | 1,514,332 (239,496 registers) |
+| cells | 1,517,908 (239,495 registers) |
 | area, macros included | 1.18 mm² |
-| worst setup slack, layout estimate | +24 ps, the second row locate's product register into its line register (a 42-bit add) |
-| worst setup slack, ideal clock and unbuffered nets | −654 ps, off-chip reducer's accumulator operand select into the FP32 adder's first stage |
+| worst setup slack, layout estimate | +10 ps, on-chip reducer's INT8 format register into the bias register |
+| worst setup slack, ideal clock and unbuffered nets | −393 ps, on-chip reducer's accumulator operand select into the FP32 adder's first stage |
 
 Worst setup slack of each unit under an ideal clock with unbuffered nets
 (`build/synth/msm_top/units.rpt` of the same run):
 
 | unit | slack | worst endpoint |
 | --- | --- | --- |
-| off-chip reducer | −654 ps | accumulator adder, first stage |
-| on-chip reducer | −515 ps | accumulator RAM read address |
-| front end | −370 ps | index stream buffer's fill count |
-| merger | −188 ps | FP32 adder, first stage |
-| output | −109 ps | write-data FIFO's fill count, from the host port's `wready` |
-| on-chip tier | −78 ps | row line register |
-| status | −66 ps | overflow counter |
-| landing buffer | −45 ps | lines-used count |
-| scheduler | +84 ps | history index RAM write data |
-| read engine | +271 ps | free-ID count |
-| placement | +320 ps | metadata stage |
-| registers | +694 ps | idle register |
+| on-chip reducer | −393 ps | accumulator adder, first stage |
+| on-chip tier | −339 ps | row line register |
+| front end | −277 ps | dispatch's pop sequence |
+| off-chip reducer | −275 ps | accumulator RAM read address |
+| merger | −184 ps | FP32 adder, first stage |
+| output | −116 ps | write-data FIFO's fill count, from the host port's `wready` |
+| landing buffer | −68 ps | issue's insert word |
+| status | −21 ps | overflow flags |
+| scheduler | −20 ps | bag queue's fill count |
+| registers | +225 ps | job ring RAM enable |
+| read engine | +402 ps | beat count |
+| placement | +406 ps | metadata stage |
 
 Most of the negative figures come from high fan-out nets that layout
 buffers (operand broadcast to 64 lanes, RAM address and enable pins), and
-the estimate of the layout, which buffers them, meets the clock with +24 ps.
+the estimate of the layout, which buffers them, meets the clock with +10 ps.
 The known issues list the paths under 5% of the period and the one that is
 partly logic depth.
 
