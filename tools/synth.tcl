@@ -60,6 +60,11 @@ if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
   set_design_rules -same_polarity
 }
 set_reset_inputs i_rst_n
+
+# modules kept whole with the ports of the text, so that each can be checked alone
+if {[info exists env(SYNTH_KEEP)] && $env(SYNTH_KEEP) ne ""} {
+  set_keep_hierarchy -ports {*}$env(SYNTH_KEEP)
+}
 read_rtl {*}$rtl_options {*}$sources
 read_sdc $sdc
 

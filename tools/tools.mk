@@ -105,6 +105,8 @@ PNR_DIR        := $(BUILD)/pnr
 PNR_SYNTH_DIR  := $(PNR_DIR)/synth
 PNR_FLOW_DIR   := $(PNR_DIR)/flow
 PNR_EQ_DIR     := $(PNR_DIR)/eqcheck
+PNR_EQ_SYNTH_DIR  := $(PNR_EQ_DIR)/synth
+PNR_EQ_LAYOUT_DIR := $(PNR_EQ_DIR)/layout
 PNR_SIM_DIR    := $(PNR_DIR)/gatesim
 PNR_CONFIG     := syn/pnr/config.mk
 PNR_PARAMS     := NUM_BANKS=2 LANDING_BYTES=16384
@@ -134,13 +136,65 @@ PNR_CELL_LIBS  := $(addprefix $(PNR_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.
 PNR_MACRO_LIBS := $(addprefix $(PNR_LIB_DIR)/,fakeram7_2048x39.lib fakeram7_256x256.lib fakeram7_64x256.lib \
   fakeregfile_128x64.lib fakeregfile_64x64.lib fakeregfile_32x46.lib)
 PNR_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
+PNR_EQ_LIBS    := $(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)
 PNR_EQ_WALL    ?= 5400
-PNR_EQ_RSS     ?= 8
+PNR_EQ_RSS     ?= 5
+PNR_EQ_THREADS ?= 1
 PNR_SIM_TEST   ?= bf16_single_table
 PNR_SIM_SEED   ?= 1
 
-.PHONY: pnr pnr-synth pnr-flow pnr-report pnr-eqcheck pnr-gatesim pnr-gatesim-reset pnr-gatesim-test pnr-gatesim-fault \
-  pnr-times
+.PHONY: pnr pnr-synth pnr-flow pnr-report pnr-eqcheck pnr-eqcheck-synth pnr-eqcheck-layout pnr-gatesim \
+  pnr-gatesim-reset pnr-gatesim-test pnr-gatesim-fault pnr-times
+
+# job file pieces shared by both equivalence checks; the budgets hold eqcheck
+# beside a layout run on the same machine
+comma := ,
+PNR_EQ_LIB_LIST = [$(subst ' ','$(comma) ',$(foreach lib,$(PNR_EQ_LIBS),'$(lib)'))]
+PNR_EQ_BUDGETS = echo "report_json: 'report.json'"; echo "log_file: 'eqcheck.log'"; \
+  echo "threads: $(PNR_EQ_THREADS)"; echo "budget_wall_s: $(PNR_EQ_WALL)"; echo "budget_rss_gb: $(PNR_EQ_RSS)"
+
+pnr_eq_need = { test -e $(1) || { echo "FAIL equivalence: $(1) is missing"; exit 1; }; }
+
+# the RTL of top $(2) from file list $(3) with reference options $(4) against
+# the netlist $(5), in folder $(1), with the synthesis stages $(6) as hints
+# where given; a top without a clock port has no clock in its job
+define eq_rtl_run
+rm -rf $(1)
+mkdir -p $(1)/in
+$(call pnr_eq_need,$(5))$(if $(6), && $(call pnr_eq_need,$(6)))
+set -o pipefail; $(GATESYN) ref --top $(2) $(addprefix --lib ,$(PNR_EQ_LIBS)) --ignore-assertions \
+  --findings $(1)/in/findings.txt -o $(1)/in/ref.v $(4) -f $(3) 2>&1 | tee $(1)/ref.log
+cp $(5) $(1)/in/net.v
+$(if $(6),cp -r $(6) $(1)/in/stages)
+{ echo "input_paths:"; \
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+  echo "verilog_design1_top: '$(2)'"; \
+  echo "verilog_design2_top: '$(2)'"; \
+  echo "liberty_files: $(PNR_EQ_LIB_LIST)"; \
+  echo "mode: replace"; \
+  echo "golden_x: dont_care"; \
+  echo "coarse_cells: true"; \
+  if grep -qw 'input i_clk' $(1)/in/net.v; then echo "clock: ['i_clk']"; fi; \
+  $(if $(6),echo "hints: ['in/stages']";) \
+  $(PNR_EQ_BUDGETS); } > $(1)/job.yaml
+$(call pnr_eq_run,$(1),synthesized netlist,RTL)
+endef
+
+# eqcheck exits 0 only for a proof, 1 for a difference and 2 with no answer
+# within the budget; any other code means that it did not run. The verdict,
+# run time and peak memory go to result.txt beside the job.
+define pnr_eq_run
+cd $(1) && set -o pipefail && $(EQCHECK) --config job.yaml 2>&1 | tee run.log; \
+  status=$$?; case $$status in \
+    0) verdict="PASS equivalence: $(2) equals the $(3)";; \
+    1) verdict="FAIL equivalence: $(2) differs from the $(3)";; \
+    2) verdict="FAIL equivalence: $(2) against the $(3), no answer (inconclusive, or out of budget), see $(1)/run.log";; \
+    *) verdict="FAIL equivalence: $(2) against the $(3), the check did not run (exit $$status)";; \
+  esac; \
+  { echo "$$verdict"; sed -n 's/.*"wall_s":\([0-9.]*\),"cpu_s":[0-9.]*,"peak_rss_mb":\([0-9]*\).*/wall time \1 s, peak memory \2 MB/p' report.json; } \
+    | tee result.txt; exit $$status
+endef
 
 # every check runs, and any one that fails or cannot run fails the target
 pnr: pnr-synth pnr-flow
@@ -174,39 +228,73 @@ pnr-report:
 pnr-times:
 	$(PYTHON) scripts/pnr_report.py --times $(PNR_LOGS) $(PNR_SYNTH_DIR)/synth.log
 
-# the routed netlist against the RTL at the reduced size; eqcheck wants its
-# inputs one folder below the folder it runs in, and no links
-pnr-eqcheck: $(PNR_ROUTED)
-	rm -rf $(PNR_EQ_DIR)
-	mkdir -p $(PNR_EQ_DIR)/in
-	set -o pipefail; $(GATESYN) ref --top $(TOP) $(addprefix --lib ,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)) \
-	  --ignore-assertions --findings $(PNR_EQ_DIR)/in/findings.txt -o $(PNR_EQ_DIR)/in/ref.v \
-	  $(addprefix -G,$(PNR_PARAMS)) -f $(RTL_F) 2>&1 | tee $(PNR_EQ_DIR)/ref.log
-	cp $(PNR_ROUTED) $(PNR_EQ_DIR)/in/net.v
-	cp -r $(PNR_SYNTH_DIR)/stages $(PNR_EQ_DIR)/in/stages
-	{ echo "input_paths:"; \
-	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+# The routed netlist against the RTL at the reduced size, in two checks that
+# chain through the synthesized netlist. The layout only buffers, resizes and
+# adds tie and clock-tree cells, so the second check pairs every register and
+# macro by name and fits in a few GB, where a check of the routed netlist
+# straight against the RTL does not. It runs only on the flow's own copy of
+# that netlist, or the two would not chain. eqcheck wants its inputs one
+# folder below the folder it runs in, and no links.
+pnr-eqcheck: pnr-eqcheck-layout pnr-eqcheck-synth
+
+# one check at a time, so that both keep within one memory budget
+.NOTPARALLEL: pnr-eqcheck
+
+pnr-eqcheck-synth:
+	$(call eq_rtl_run,$(PNR_EQ_SYNTH_DIR),$(TOP),$(RTL_F),$(addprefix -G,$(PNR_PARAMS)),$(PNR_NETLIST),$(PNR_SYNTH_DIR)/stages)
+
+pnr-eqcheck-layout:
+	rm -rf $(PNR_EQ_LAYOUT_DIR)
+	mkdir -p $(PNR_EQ_LAYOUT_DIR)/in
+	$(call pnr_eq_need,$(PNR_NETLIST)) && $(call pnr_eq_need,$(PNR_ROUTED))
+	cmp -s $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v || \
+	  { echo "FAIL equivalence: the layout did not start from $(PNR_NETLIST)"; exit 1; }
+	cp $(PNR_NETLIST) $(PNR_EQ_LAYOUT_DIR)/in/synth.v
+	cp $(PNR_ROUTED) $(PNR_EQ_LAYOUT_DIR)/in/routed.v
+	{ echo "input_paths: ['in/synth.v', 'in/routed.v']"; \
 	  echo "verilog_design1_top: '$(TOP)'"; \
 	  echo "verilog_design2_top: '$(TOP)'"; \
-	  echo "liberty_files: [$$(echo $(PNR_CELL_LIBS) $(PNR_MACRO_LIBS) | sed "s/\([^ ]*\)/'\1'/g; s/ /, /g")]"; \
-	  echo "mode: replace"; \
-	  echo "golden_x: dont_care"; \
-	  echo "coarse_cells: true"; \
+	  echo "liberty_files: $(PNR_EQ_LIB_LIST)"; \
+	  echo "registers: paired"; \
 	  echo "clock: ['i_clk']"; \
-	  echo "hints: ['in/stages']"; \
-	  echo "report_json: 'report.json'"; \
-	  echo "log_file: 'eqcheck.log'"; \
-	  echo "threads: $(PNR_CORES)"; \
-	  echo "budget_wall_s: $(PNR_EQ_WALL)"; \
-	  echo "budget_rss_gb: $(PNR_EQ_RSS)"; } > $(PNR_EQ_DIR)/job.yaml
-	cd $(PNR_EQ_DIR) && set -o pipefail && $(EQCHECK) --config job.yaml 2>&1 | tee run.log; \
-	  status=$$?; case $$status in \
-	    0) echo "PASS equivalence: routed netlist equals the RTL";; \
-	    1) echo "FAIL equivalence: routed netlist differs from the RTL";; \
-	    2) echo "FAIL equivalence: no answer (inconclusive, or out of budget), see $(PNR_EQ_DIR)/run.log";; \
-	    *) echo "FAIL equivalence: the check did not run (exit $$status)";; \
-	  esac; exit $$status
+	  $(PNR_EQ_BUDGETS); } > $(PNR_EQ_LAYOUT_DIR)/job.yaml
+	$(call pnr_eq_run,$(PNR_EQ_LAYOUT_DIR),routed netlist,synthesized netlist)
+
+# one unit, synthesized on its own with the stages kept, against its RTL: the
+# check that each unit would get once the layout's netlist keeps the units.
+# Modules in UNIT_KEEP stay whole with their ports. The unit is then checked
+# with them as black boxes, and each of them alone, from the same netlist.
+UNIT_KEEP   ?=
+EQ_UNIT_DIR  = $(BUILD)/eqcheck/$(UNIT)
+EQ_UNIT_NET  = $(SYNTH_DIR)/$(UNIT)/$(UNIT).v
+
+# the modules of netlist $(1) whose names are in $(2) (keep) or not (drop)
+eq_modules = awk -v names=" $(2) " -v mode=$(3) '/^module /{name = $$2; sub(/\(.*/, "", name); \
+  inside = index(names, " " name " ") > 0; take = (mode == "keep") ? inside : !inside} \
+  take || /^\/\*/ {print} /^endmodule/{take = 0}' $(1)
+
+.PHONY: eqcheck-unit eqcheck-module
+
+eqcheck-unit:
+	test -n "$(UNIT)" || { echo "make eqcheck-unit UNIT=<module> [UNIT_KEEP='<module> ..']"; exit 1; }
+	rm -rf $(SYNTH_DIR)/$(UNIT) $(EQ_UNIT_DIR)
+	SYNTH_STAGES=$(abspath $(SYNTH_DIR)/$(UNIT)/stages) SYNTH_KEEP="$(UNIT_KEEP)" \
+	  $(MAKE) --no-print-directory synth-unit UNIT=$(UNIT)
+	$(call eq_modules,$(EQ_UNIT_NET),$(UNIT_KEEP),drop) > $(SYNTH_DIR)/$(UNIT)/unit_only.v
+	status=0; for module in $(UNIT_KEEP); do \
+	  $(MAKE) --no-print-directory eqcheck-module MODULE=$$module || status=1; done; \
+	$(MAKE) --no-print-directory eqcheck-module MODULE=$(UNIT) || status=1; \
+	grep -H . $(EQ_UNIT_DIR)/*/result.txt; exit $$status
+
+# one kept module, or the unit with them as black boxes, from that netlist
+EQ_MODULE_IS_UNIT = $(filter $(UNIT),$(MODULE))
+EQ_MODULE_NET     = $(SYNTH_DIR)/$(UNIT)/$(if $(EQ_MODULE_IS_UNIT),unit_only.v,module_$(MODULE).v)
+EQ_MODULE_BOXES   = $(if $(EQ_MODULE_IS_UNIT),$(addprefix --blackbox ,$(UNIT_KEEP)))
+EQ_MODULE_STAGES  = $(if $(EQ_MODULE_IS_UNIT),$(if $(UNIT_KEEP),,$(SYNTH_DIR)/$(UNIT)/stages))
+
+eqcheck-module:
+	$(if $(EQ_MODULE_IS_UNIT),,$(call eq_modules,$(EQ_UNIT_NET),$(MODULE),keep) > $(EQ_MODULE_NET))
+	$(call eq_rtl_run,$(EQ_UNIT_DIR)/$(MODULE),$(MODULE),$(UNIT_F),$(EQ_MODULE_BOXES),$(EQ_MODULE_NET),$(EQ_MODULE_STAGES))
 
 # gate-level runs of the routed netlist with the kit's cell models and the
 # project's macro models: four-state from unknown values through reset, then
