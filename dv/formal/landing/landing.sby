@@ -1,12 +1,36 @@
+# Tasks are ranked in the order below. A task assumes every property in the cycles before
+# (the held assumptions of the wrapper) and may also assume, in the same cycle, helpers
+# proved by tasks of a lower rank. Rank 1 assumes none in the same cycle.
+#   1  slot order credit chain ring queue request arrival beats written clear taken reader
+#   2  pairs
+#   3  apart
+#   4  write land bound
+#   5  step
+#   6  drain
+# The tasks cut inputs that their properties do not rest on (cutpoints) and drop the
+# assumptions they do not need, which only widens what is proved.
+
 [tasks]
 slot proof bitwuzla slots
-ring proof yices positions
-credit proof bitwuzla credits
-apart proof yices lines
 order proof bitwuzla readers
-write proof yices landing
-land proof bitwuzla landing
-drain proof bitwuzla
+credit proof bitwuzla credits
+chain proof bitwuzla positions
+ring proof bitwuzla positions
+pairs proof bitwuzla
+apart proof bitwuzla
+queue proof bitwuzla lines
+request proof bitwuzla lines
+arrival proof bitwuzla lines
+beats proof bitwuzla lines
+written proof bitwuzla lines
+clear proof bitwuzla lines
+taken proof bitwuzla readout
+reader proof bitwuzla readout
+write proof bitwuzla after
+land proof bitwuzla after
+bound proof bitwuzla after
+step proof bitwuzla after
+drain proof bitwuzla after
 bmc abc
 cover bitwuzla
 
@@ -20,35 +44,68 @@ cover: depth 16
 
 [engines]
 bitwuzla: smtbmc bitwuzla
-yices: smtbmc yices
 abc: abc bmc3
 
 [script]
 read_slang -f landing.f --top msm_landing_formal
+# helpers of a lower rank, assumed in the same cycle
+pairs: chformal -assert2assume c:h_ring_chain c:h_ring_order c:h_slot_ring c:h_slot_shape %u %u %u
+apart: chformal -assert2assume c:h_ring_chain c:h_ring_order c:h_ring_pairs c:h_ring_credit c:h_slot_ring c:h_slot_shape %u %u %u %u %u
+after: chformal -assert2assume c:h_land_* c:h_slot_* c:h_order_* c:h_ring_* %u %u %u c:h_land_lines %d
+step: chformal -assert2assume c:h_drain_bound c:h_drain_done %u
+drain: chformal -assert2assume c:h_drain_*
+# what each task proves
 slot: chformal -assert -remove c:* c:h_slot_* c:p_alloc_slot %u c:p_free %u c:p_push %u c:p_waiters %u c:p_done %u %d
-ring: chformal -assert -remove c:* c:h_ring_chain c:h_ring_order %u %d
-credit: chformal -assert -remove c:* c:h_ring_credit c:p_credits %u %d
-apart: chformal -assert -remove c:* c:p_alloc_lines %d
 order: chformal -assert -remove c:* c:h_order_* c:p_order %u %d
-write: chformal -assert -remove c:* c:h_land_queue c:h_land_request %u c:h_land_lines %u c:p_write %u %d
-land: chformal -assert -remove c:* c:h_land_reader c:p_take %u c:p_read %u %d
-drain: chformal -assert -remove c:* c:h_drain_* c:p_drain %u %d
+credit: chformal -assert -remove c:* c:h_ring_credit c:p_credits %u %d
+chain: chformal -assert -remove c:* c:h_ring_chain %d
+ring: chformal -assert -remove c:* c:h_ring_order %d
+pairs: chformal -assert -remove c:* c:h_ring_pairs %d
+apart: chformal -assert -remove c:* c:h_ring_apart c:p_alloc_lines %u %d
+queue: chformal -assert -remove c:* c:h_land_queue %d
+request: chformal -assert -remove c:* c:h_land_request %d
+arrival: chformal -assert -remove c:* c:h_land_arrival %d
+beats: chformal -assert -remove c:* c:h_land_beats %d
+written: chformal -assert -remove c:* c:h_land_written %d
+clear: chformal -assert -remove c:* c:h_land_clear %d
+taken: chformal -assert -remove c:* c:h_land_taken %d
+reader: chformal -assert -remove c:* c:h_land_reader %d
+write: chformal -assert -remove c:* c:h_land_lines c:p_write %u %d
+land: chformal -assert -remove c:* c:p_take c:p_read %u %d
+bound: chformal -assert -remove c:* c:h_drain_bound c:h_drain_done %u %d
+step: chformal -assert -remove c:* c:h_drain_step %d
+drain: chformal -assert -remove c:* c:p_drain %d
 bmc: chformal -assert -remove c:h_*
 cover: chformal -assert -remove
 proof: chformal -cover -remove
 bmc: chformal -cover -remove
-# each task keeps only the assumptions its proof rests on
-slots: chformal -assume -remove c:held_ring_chain c:held_ring_order c:held_alloc_lines c:held_land_queue c:held_land_request c:held_land_lines c:held_land_reader c:held_take c:held_read c:held_write c:held_drain c:held_drain_bound c:held_drain_step c:held_drain_done %u %u %u %u %u %u %u %u %u %u %u %u %u
-readers: chformal -assume -remove c:held_ring_chain c:held_ring_order c:held_ring_credit c:held_alloc_lines c:held_credits c:held_land_queue c:held_land_request c:held_land_lines c:held_land_reader c:held_take c:held_read c:held_write c:held_drain c:held_drain_bound c:held_drain_step c:held_drain_done %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u
-credits: chformal -assume -remove c:held_order_walk c:held_order_refs c:held_land_queue c:held_land_request c:held_land_lines c:held_land_reader c:held_take c:held_read c:held_write c:held_drain c:held_drain_bound c:held_drain_step c:held_drain_done %u %u %u %u %u %u %u %u %u %u %u %u
-lines: chformal -assume -remove c:held_order_rows c:held_order_walk c:held_order_refs c:held_land_queue c:held_land_request c:held_land_lines c:held_land_reader c:held_take c:held_read c:held_write c:held_drain c:held_drain_bound c:held_drain_step c:held_drain_done %u %u %u %u %u %u %u %u %u %u %u %u %u
-positions: chformal -assume -remove c:held_order c:held_order_rows c:held_order_walk c:held_order_refs c:held_land_queue c:held_land_request c:held_land_lines c:held_land_reader c:held_take c:held_read c:held_write c:held_drain c:held_drain_bound c:held_drain_step c:held_drain_done c:held_alloc_lines c:held_waiters c:held_done %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u
-landing: chformal -assume -remove c:held_drain c:held_drain_bound c:held_drain_step c:held_drain_done %u %u %u
+# what each task rests on in the cycles before
+slots: chformal -assume -remove c:held_ring_chain c:held_ring_order c:held_ring_pairs c:held_ring_apart c:held_alloc_lines c:held_land_* c:held_take c:held_read c:held_write c:held_drain* %u %u %u %u %u %u %u %u %u
+readers: chformal -assume -remove c:held_ring_* c:held_alloc_lines c:held_credits c:held_land_* c:held_take c:held_read c:held_write c:held_drain* %u %u %u %u %u %u %u
+credits: chformal -assume -remove c:held_order_walk c:held_order_refs c:held_land_* c:held_take c:held_read c:held_write c:held_drain* %u %u %u %u %u %u
+positions: chformal -assume -remove c:*e_beat_* c:*e_quiet* c:e_iss_tag c:e_iss_stable %u %u %u
+positions: chformal -assume -remove c:held_* c:held_slot_ring c:held_slot_shape c:held_ring_credit c:held_credits c:held_ring_chain c:held_ring_order c:held_ring_pairs %u %u %u %u %u %u %d
+pairs: chformal -assume -remove c:held_* c:*e_beat_* c:*e_quiet* %u %u
+apart: chformal -assume -remove c:held_* c:held_credits %d
+lines: chformal -assume -remove c:*e_quiet* c:e_iss_tag c:e_iss_stable c:e_iss_credit %u %u %u
+queue: chformal -assume -remove c:held_* c:held_land_queue c:held_land_lines c:held_land_request c:held_ring_apart c:held_slot_ring c:held_slot_shape %u %u %u %u %u %d
+request: chformal -assume -remove c:held_* c:held_land_request c:held_land_lines c:held_land_taken c:held_land_queue c:held_ring_apart c:held_slot_ring c:held_slot_shape c:held_slot_state c:held_free c:held_alloc_slot c:held_alloc_lines %u %u %u %u %u %u %u %u %u %u %d
+arrival: chformal -assume -remove c:held_* c:held_land_lines c:held_land_request c:held_land_taken c:held_land_queue c:held_ring_apart c:held_slot_ring c:held_slot_shape c:held_slot_state c:held_free c:held_alloc_slot c:held_alloc_lines %u %u %u %u %u %u %u %u %u %u %d
+beats: chformal -assume -remove c:held_* c:held_land_lines c:held_land_request c:held_ring_apart c:held_slot_ring c:held_slot_shape c:held_alloc_slot c:held_alloc_lines %u %u %u %u %u %u %d
+written: chformal -assume -remove c:held_* c:held_land_lines c:held_land_queue c:held_ring_apart c:held_slot_ring c:held_slot_shape c:held_alloc_slot c:held_alloc_lines %u %u %u %u %u %u %d
+clear: chformal -assume -remove c:held_* c:held_land_lines c:held_land_request c:held_slot_ring c:held_slot_shape c:held_alloc_slot %u %u %u %u %d
+readout: chformal -assume -remove c:*e_quiet* c:e_iss_tag c:e_iss_stable %u %u
+readout: chformal -assume -remove c:held_* c:held_land_taken c:held_land_reader c:held_land_lines c:held_land_request c:held_land_queue c:held_ring_apart c:held_slot_ring c:held_slot_shape c:held_slot_state c:held_order_refs c:held_order_rows c:held_free c:held_done c:held_push c:held_alloc_slot c:held_alloc_lines c:held_write %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %d
 cover: chformal -assume -remove c:held_*
 bmc: chformal -assume -remove c:held_*
 prep -top msm_landing_formal
 # bank data and the merge directory are cut: the properties are about control
 cutpoint w:u_dut.rd_data w:u_dut.u_issue.dir_rdata w:u_dut.u_issue.insert_word_r
+# the reader's frees and credits, and the merge choice, where a task does not rest on them
+positions: cutpoint w:u_dut.done_valid w:u_dut.done_slot w:u_dut.u_read.o_reader_credit w:u_dut.u_issue.merge w:u_dut.merge_slot
+apart: cutpoint w:u_dut.done_valid w:u_dut.done_slot w:u_dut.u_read.o_reader_credit
+lines: cutpoint w:u_dut.rd_en w:u_dut.done_valid w:u_dut.done_slot w:u_dut.u_read.o_reader_credit w:u_dut.u_issue.merge w:u_dut.merge_slot
+readout: cutpoint w:u_dut.rd_en w:u_dut.u_issue.merge
 memory_map
 opt -fast
 splitcells

@@ -153,6 +153,18 @@ module msm_landing_formal
     init_r <= 1'b0;
   end
 
+  // The write queues report room from the second cycle after reset on, and the inputs
+  // cannot turn quiet before then.
+  logic run_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= 1'b0;
+    end else begin
+      run_r <= 1'b1;
+    end
+  end
+
   always_comb begin
     if (init_r) begin
       e_reset : assume (!i_rst_n);
@@ -354,6 +366,7 @@ module msm_landing_formal
   logic ok_slot_state;
   logic ok_slot_table;
   logic ok_slot_issue;
+  logic ok_slot_shape;
 
   assign newest = u_check.alloc_seq_r - 1'b1;
 
@@ -441,12 +454,31 @@ module msm_landing_formal
     end
   end
 
+  // the row sizes the ring rests on, a part of the two sets above
+  always_comb begin
+    ok_slot_shape = !(u_dut.u_issue.s1_valid_r
+                      && (u_dut.u_issue.s1_row_r.lines == '0
+                          || u_dut.u_issue.s1_row_r.lines > ROW_LINES_W'(MAX_ROW_LINES)))
+        && !(u_dut.u_issue.s2_valid_r
+             && (u_dut.u_issue.s2_row_r.lines == '0
+                 || u_dut.u_issue.s2_row_r.lines > ROW_LINES_W'(MAX_ROW_LINES)));
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (u_check.live_r[slot]
+          && (u_check.lines_r[slot] == '0
+              || u_check.lines_r[slot] > ROW_LINES_W'(MAX_ROW_LINES))) begin
+        ok_slot_shape = 1'b0;
+      end
+    end
+  end
+
   // line ring: live slots sit back to back from the oldest, in ring positions that carry
   // one bit more than a line number, so that a full ring is told apart from an empty one
   logic [SLOTS-1:0][RING_W:0] position_r;
   logic [RING_W:0]            span;
   logic                       ok_ring_chain;
   logic                       ok_ring_order;
+  logic                       ok_ring_pairs;
+  logic                       ok_ring_apart;
   logic                       ok_ring_credit;
 
   always_ff @(posedge i_clk) begin
@@ -465,6 +497,7 @@ module msm_landing_formal
   always_comb begin
     ok_ring_chain = span <= (RING_W + 1)'(LINES);
     ok_ring_order = 1'b1;
+    ok_ring_pairs = 1'b1;
     for (int slot = 0; slot < SLOTS; slot++) begin
       automatic logic [RING_W:0] back = u_dut.u_issue.alloc_line_r - position_r[slot];
       automatic logic [SLOT_W-1:0] age = SLOT_W'(slot) - u_check.free_seq_r;
@@ -485,7 +518,7 @@ module msm_landing_formal
           automatic logic [SLOT_W-1:0] other_age = SLOT_W'(other) - u_check.free_seq_r;
           if (u_check.live_r[other] && age < other_age
               && {1'b0, other_back} + (RING_W + 2)'(u_check.lines_r[slot]) > {1'b0, back}) begin
-            ok_ring_order = 1'b0;
+            ok_ring_pairs = 1'b0;
           end
         end
       end
@@ -498,6 +531,19 @@ module msm_landing_formal
         && u_check.slots_out_r
            == (RING_W + 2)'(u_dut.u_slots.used_r) + (RING_W + 2)'(u_dut.u_issue.s1_valid_r)
               + (RING_W + 2)'(u_dut.u_issue.s2_valid_r) + (RING_W + 2)'(u_dut.cred_r.slots);
+  end
+
+  // no two live slots share a line, which follows from the order above
+  always_comb begin
+    ok_ring_apart = 1'b1;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int other = 0; other < SLOTS; other++) begin
+        if (other != slot && u_check.live_r[slot] && u_check.live_r[other]
+            && in_span(u_check.base_r[other], u_check.base_r[slot], u_check.lines_r[slot])) begin
+          ok_ring_apart = 1'b0;
+        end
+      end
+    end
   end
 
   // reader pipeline: walking from the reducer end back to the issue stage, every row and
@@ -685,6 +731,11 @@ module msm_landing_formal
   logic [BANKS-1:0][2:0] wq_count;
   logic              ok_land_request;
   logic              ok_land_lines;
+  logic              ok_land_arrival;
+  logic              ok_land_beats;
+  logic              ok_land_written;
+  logic              ok_land_clear;
+  logic              ok_land_taken;
   logic              ok_land_reader;
   logic [SLOTS-1:0]  slot_landed;
 
@@ -694,6 +745,28 @@ module msm_landing_formal
         taken_r[slot] <= 1'b0;
       end else if (u_dut.u_read.head_take && u_dut.u_read.head_entry_r.slot == SLOT_W'(slot)) begin
         taken_r[slot] <= 1'b1;
+      end
+    end
+  end
+
+  // lines whose beat has been taken since their allocation
+  logic [LINES-1:0] arrived_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arrived_r <= '0;
+    end else begin
+      for (int port = 0; port < TBL_PORTS; port++) begin
+        if (beat_take[port]) begin
+          arrived_r[RING_W'(i_beat[port].ring)] <= 1'b1;
+        end
+      end
+      if (u_dut.alloc_valid) begin
+        for (int offset = 0; offset < MAX_ROW_LINES; offset++) begin
+          if (ROW_LINES_W'(offset) < u_dut.alloc_lines) begin
+            arrived_r[u_dut.alloc_base+RING_W'(offset)] <= 1'b0;
+          end
+        end
       end
     end
   end
@@ -721,7 +794,9 @@ module msm_landing_formal
     always_comb begin
       ok_land_queue[bank] = count <= 3'(WQ_DEPTH)
           && u_dut.u_write.g_bank[bank].wr_ptr_r == rd_ptr + 2'(count)
-          && (!u_dut.u_write.g_bank[bank].bank_room_r || count <= 3'(WQ_DEPTH - 2));
+          && (!u_dut.u_write.g_bank[bank].bank_room_r || count <= 3'(WQ_DEPTH - 2))
+          && (!run_r || u_dut.u_write.g_bank[bank].bank_room_r || count > 3'(WQ_DEPTH - 2))
+          && (!quiet_r || run_r);
       for (int index = 0; index < WQ_DEPTH; index++) begin
         for (int other = index + 1; other < WQ_DEPTH; other++) begin
           if (live[index] && live[other] && entry[index].word == entry[other].word) begin
@@ -824,7 +899,9 @@ module msm_landing_formal
       end
     end
     // lines: an arrived line is queued or written, never both; a cleared line is empty
-    ok_land_lines = 1'b1;
+    ok_land_arrival = 1'b1;
+    ok_land_beats = 1'b1;
+    ok_land_written = 1'b1;
     for (int line = 0; line < LINES; line++) begin
       automatic logic [SLOT_W-1:0] owner = line_owner[line];
       line_arrived[line] = line_owned[line] && !slot_requested[owner]
@@ -833,34 +910,39 @@ module msm_landing_formal
       line_clearing[line] = u_dut.u_write.clear_valid_r &&
           in_span(RING_W'(line), u_dut.u_write.clear_base_r, u_dut.u_write.clear_lines_r);
       if (line_owned[line]) begin
-        if (line_arrived[line] != (line_queued[line] || u_check.landed_r[line])
-            || (line_queued[line] && u_check.landed_r[line])
-            || (!line_clearing[line] && line_written[line] != u_check.landed_r[line])
+        if (arrived_r[line] != (line_queued[line] || u_check.landed_r[line])
+            || (line_queued[line] && u_check.landed_r[line])) begin
+          ok_land_arrival = 1'b0;
+        end
+        if (arrived_r[line] != line_arrived[line]) begin
+          ok_land_beats = 1'b0;
+        end
+        if ((!line_clearing[line] && line_written[line] != u_check.landed_r[line])
             || (line_clearing[line] && u_check.landed_r[line])) begin
-          ok_land_lines = 1'b0;
+          ok_land_written = 1'b0;
         end
       end else if (line_queued[line]) begin
-        ok_land_lines = 1'b0;
+        ok_land_arrival = 1'b0;
       end
     end
-    if (u_dut.u_write.clear_valid_r
-        && (u_dut.u_write.clear_slot_r != newest || !u_check.live_r[newest]
-            || !slot_requested[newest]
-            || u_dut.u_write.clear_base_r != u_check.base_r[newest]
-            || u_dut.u_write.clear_lines_r != u_check.lines_r[newest])) begin
-      ok_land_lines = 1'b0;
-    end
+    ok_land_clear = !(u_dut.u_write.clear_valid_r
+                      && (u_dut.u_write.clear_slot_r != newest || !u_check.live_r[newest]
+                          || !slot_requested[newest]
+                          || u_dut.u_write.clear_base_r != u_check.base_r[newest]
+                          || u_dut.u_write.clear_lines_r != u_check.lines_r[newest]));
+    ok_land_lines = ok_land_arrival && ok_land_beats && ok_land_written && ok_land_clear;
     // readers: a slot is taken by its first reader, which checks every line
     for (int slot = 0; slot < SLOTS; slot++) begin
       slot_landed[slot] = u_check.slot_landed(SLOT_W'(slot));
     end
-    ok_land_reader = 1'b1;
+    ok_land_taken = 1'b1;
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (u_check.live_r[slot] && ((taken_r[slot] && (!slot_landed[slot] || slot_requested[slot]))
                                    || (!taken_r[slot] && u_check.refs_r[slot] == '0))) begin
-        ok_land_reader = 1'b0;
+        ok_land_taken = 1'b0;
       end
     end
+    ok_land_reader = 1'b1;
     if (u_dut.u_read.head_valid_r
         && ((u_dut.u_write.clear_valid_r
              && u_dut.u_read.head_entry_r.slot == u_dut.u_write.clear_slot_r)
@@ -896,9 +978,9 @@ module msm_landing_formal
 
   // Work left, weighted so that every quiet cycle removes at least one unit: a line at
   // the read engine costs more than one in a write queue, a beat still to read more than
-  // one in the output queue, and a row in the issue stages covers all it can cause. Each
-  // term is bounded on its own, so the bound on the sum needs no other invariant.
-  localparam int WORK_W = 10;
+  // one in the output queue, and a row in the issue stages covers all it can cause. The
+  // sum is kept wide enough that it cannot wrap, whatever the fields hold.
+  localparam int WORK_W = 12;
 
   function automatic logic [WORK_W-1:0] row_work(input logic [ROW_LINES_W-1:0] lines);
     return WORK_W'(6) + WORK_W'(4) * WORK_W'((lines + 1'b1) >> 1) + WORK_W'(2) * WORK_W'(lines);
@@ -959,7 +1041,10 @@ module msm_landing_formal
   // Each property is proved assuming the properties it rests on held in all earlier
   // cycles, which is sound by induction over time: the first cycle in which any of them
   // fails would contradict its own proof. A task drops the assumptions it does not need.
-  localparam int HELD = 29;
+  // Some tasks also assume helpers of the same cycle. Those helpers are ranked below the
+  // property in landing.sby and never rest on it in the same cycle, so the argument
+  // still holds for the lowest-ranked property that fails first.
+  localparam int HELD = 37;
 
   logic [HELD-1:0] held_ok;
   logic [HELD-1:0] held_r;
@@ -981,8 +1066,11 @@ module msm_landing_formal
       ok_slot_state,
       ok_slot_table,
       ok_slot_issue,
+      ok_slot_shape,
       ok_ring_chain,
       ok_ring_order,
+      ok_ring_pairs,
+      ok_ring_apart,
       ok_ring_credit,
       ok_order_rows,
       ok_order_walk,
@@ -990,6 +1078,11 @@ module msm_landing_formal
       ok_land_queue == '1,
       ok_land_request,
       ok_land_lines,
+      ok_land_arrival,
+      ok_land_beats,
+      ok_land_written,
+      ok_land_clear,
+      ok_land_taken,
       ok_land_reader,
       ok_drain_bound,
       ok_drain_step,
@@ -1002,31 +1095,39 @@ module msm_landing_formal
 
   always_comb begin
     if (!init_r) begin
-      held_alloc_slot : assume (held_r[28]);
-      held_alloc_lines : assume (held_r[27]);
-      held_free : assume (held_r[26]);
-      held_push : assume (held_r[25]);
-      held_waiters : assume (held_r[24]);
-      held_done : assume (held_r[23]);
-      held_take : assume (held_r[22]);
-      held_read : assume (held_r[21]);
-      held_write : assume (held_r[20]);
-      held_order : assume (held_r[19]);
-      held_credits : assume (held_r[18]);
-      held_drain : assume (held_r[17]);
-      held_slot_ring : assume (held_r[16]);
-      held_slot_state : assume (held_r[15]);
-      held_slot_table : assume (held_r[14]);
-      held_slot_issue : assume (held_r[13]);
-      held_ring_chain : assume (held_r[12]);
-      held_ring_order : assume (held_r[11]);
-      held_ring_credit : assume (held_r[10]);
-      held_order_rows : assume (held_r[9]);
-      held_order_walk : assume (held_r[8]);
-      held_order_refs : assume (held_r[7]);
-      held_land_queue : assume (held_r[6]);
-      held_land_request : assume (held_r[5]);
-      held_land_lines : assume (held_r[4]);
+      held_alloc_slot : assume (held_r[36]);
+      held_alloc_lines : assume (held_r[35]);
+      held_free : assume (held_r[34]);
+      held_push : assume (held_r[33]);
+      held_waiters : assume (held_r[32]);
+      held_done : assume (held_r[31]);
+      held_take : assume (held_r[30]);
+      held_read : assume (held_r[29]);
+      held_write : assume (held_r[28]);
+      held_order : assume (held_r[27]);
+      held_credits : assume (held_r[26]);
+      held_drain : assume (held_r[25]);
+      held_slot_ring : assume (held_r[24]);
+      held_slot_state : assume (held_r[23]);
+      held_slot_table : assume (held_r[22]);
+      held_slot_issue : assume (held_r[21]);
+      held_slot_shape : assume (held_r[20]);
+      held_ring_chain : assume (held_r[19]);
+      held_ring_order : assume (held_r[18]);
+      held_ring_pairs : assume (held_r[17]);
+      held_ring_apart : assume (held_r[16]);
+      held_ring_credit : assume (held_r[15]);
+      held_order_rows : assume (held_r[14]);
+      held_order_walk : assume (held_r[13]);
+      held_order_refs : assume (held_r[12]);
+      held_land_queue : assume (held_r[11]);
+      held_land_request : assume (held_r[10]);
+      held_land_lines : assume (held_r[9]);
+      held_land_arrival : assume (held_r[8]);
+      held_land_beats : assume (held_r[7]);
+      held_land_written : assume (held_r[6]);
+      held_land_clear : assume (held_r[5]);
+      held_land_taken : assume (held_r[4]);
       held_land_reader : assume (held_r[3]);
       held_drain_bound : assume (held_r[2]);
       held_drain_step : assume (held_r[1]);
@@ -1060,8 +1161,11 @@ module msm_landing_formal
       h_slot_state : assert (ok_slot_state);
       h_slot_table : assert (ok_slot_table);
       h_slot_issue : assert (ok_slot_issue);
+      h_slot_shape : assert (ok_slot_shape);
       h_ring_chain : assert (ok_ring_chain);
       h_ring_order : assert (ok_ring_order);
+      h_ring_pairs : assert (ok_ring_pairs);
+      h_ring_apart : assert (ok_ring_apart);
       h_ring_credit : assert (ok_ring_credit);
       h_order_rows : assert (ok_order_rows);
       h_order_walk : assert (ok_order_walk);
@@ -1069,6 +1173,11 @@ module msm_landing_formal
       h_land_queue : assert (ok_land_queue == '1);
       h_land_request : assert (ok_land_request);
       h_land_lines : assert (ok_land_lines);
+      h_land_arrival : assert (ok_land_arrival);
+      h_land_beats : assert (ok_land_beats);
+      h_land_written : assert (ok_land_written);
+      h_land_clear : assert (ok_land_clear);
+      h_land_taken : assert (ok_land_taken);
       h_land_reader : assert (ok_land_reader);
       h_drain_bound : assert (ok_drain_bound);
       h_drain_step : assert (ok_drain_step);

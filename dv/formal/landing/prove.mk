@@ -1,11 +1,14 @@
 # landing buffer and miss merge, at 32 lines and 8 slots
-PROVE_TASKS += landing.slot landing.order landing.credit landing.bmc landing.cover
+LANDING_TASKS := slot order credit chain ring pairs apart queue request arrival beats written \
+                 clear taken reader write land bound bmc cover
+PROVE_TASKS += $(addprefix landing.,$(LANDING_TASKS))
 
-# landing.slot, landing.order and landing.credit rest on each other and on the ring
-# invariants of landing.ring. The induction steps of landing.ring, landing.apart,
-# landing.write, landing.land and landing.drain have not finished within the time-out,
-# so they are left out here and landing.bmc checks every property to its depth. Each
-# runs alone, for example with make prove PROVE_TASKS=landing.land.
+# Every proof task is unbounded and rests on the others in earlier cycles, and some on
+# helpers of the same cycle ranked below them (see the head of landing.sby). landing.bmc
+# checks every property again from reset, without the helpers. The induction step of the
+# drain bound (landing.step) has not finished in 20 minutes, so landing.step and
+# landing.drain are left out here and run alone, with
+# make prove PROVE_TASKS="landing.step landing.drain".
 
 # A planted fault in a copy of the tree must make a landing proof fail: the oldest slot
 # is freed without waiting for its readers.
@@ -23,7 +26,7 @@ PROVE_LANDING_SOURCES := $(wildcard rtl/msm_landing*.sv) rtl/common/msm_fifo.sv 
 
 prove-landing: $(PROVE_LANDING_SOURCES)
 	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) prove \
-	  PROVE_TASKS="landing.slot landing.order landing.credit landing.bmc landing.cover"
+	  PROVE_TASKS="$(addprefix landing.,$(LANDING_TASKS))"
 
 prove-landing-fault:
 	rm -rf $(LANDING_FAULT_TREE) && mkdir -p $(LANDING_FAULT_TREE)
