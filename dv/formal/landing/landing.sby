@@ -1,6 +1,7 @@
-# Tasks are ranked in the order below. A task assumes every property in the cycles before
-# (the held assumptions of the wrapper) and may also assume, in the same cycle, helpers
-# proved by tasks of a lower rank. Rank 1 assumes none in the same cycle.
+# Tasks are ranked in the order below. A task assumes properties of other tasks in the
+# cycles before (the held assumptions of the wrapper), never those of step and drain, which
+# make prove leaves out. It may also assume, in the same cycle, helpers proved by tasks of
+# a lower rank. Rank 1 assumes none in the same cycle.
 #   1  slot order credit chain ring queue request arrival beats written clear taken reader
 #   2  pairs
 #   3  apart
@@ -96,6 +97,7 @@ written: chformal -assume -remove c:held_* c:held_land_lines c:held_land_queue c
 clear: chformal -assume -remove c:held_* c:held_land_lines c:held_land_request c:held_slot_ring c:held_slot_shape c:held_alloc_slot %u %u %u %u %d
 readout: chformal -assume -remove c:*e_quiet* c:e_iss_tag c:e_iss_stable %u %u
 readout: chformal -assume -remove c:held_* c:held_land_taken c:held_land_reader c:held_land_lines c:held_land_request c:held_land_queue c:held_ring_apart c:held_slot_ring c:held_slot_shape c:held_slot_state c:held_order_refs c:held_order_rows c:held_free c:held_done c:held_push c:held_alloc_slot c:held_alloc_lines c:held_write %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %d
+after: chformal -assume -remove c:held_drain_step c:held_drain %u
 cover: chformal -assume -remove c:held_*
 bmc: chformal -assume -remove c:held_*
 prep -top msm_landing_formal
