@@ -280,10 +280,15 @@ checker bound into the unit testbench, so simulation checks them too.
    * - ``landing.slot``, ``landing.order``, ``landing.credit``
      - k-induction, Bitwuzla
      - landing slots, reader order and credits at 32 lines
-     - unbounded, assuming the ring invariants
+     - unbounded
+   * - ``landing.chain`` to ``landing.land`` (14 tasks), ``landing.bound``
+     - k-induction, Bitwuzla
+     - line ring, line separation, each line written once, no slot read
+       before it has landed, at 32 lines
+     - unbounded
    * - ``landing.bmc``
      - abc bmc3
-     - every landing property
+     - every landing property, without the helper invariants
      - bounded, 10 cycles from reset
    * - ``rde.cover``, ``merger.cover``, ``landing.cover``
      - cover
@@ -337,15 +342,25 @@ have landed, each line written once per allocation, rows reaching the reducer
 in issue order, and credits taken equal to those returned or held. Once the
 inputs are quiet, every credit must be back within 604 cycles.
 
-The slot, reader-order and credit properties are proved by 1-induction, on
-the assumption of the ring invariants. The induction steps of the ring, line
-separation, write, landed-before-read and drain tasks (``landing.ring``,
-``landing.apart``, ``landing.write``, ``landing.land`` and ``landing.drain``)
-did not finish in two or more attempts of 10 to 25 minutes each, with
-Bitwuzla, Yices and PDR, so those properties are checked to a depth of 10
-cycles from reset by ``landing.bmc`` and by simulation. They stay in the
-proof setup and run alone with ``make prove PROVE_TASKS=landing.land`` and
-the like.
+Every landing property but the drain bound is proved by 1-induction. Helper
+invariants in the formal wrapper make the induction hold: the live slots lie
+back to back on the line ring from the oldest, no two live slots share a
+line, each line of a live slot is requested, arrives, waits in its bank's
+write queue and lands in that order, and the first reader of a slot carries
+its full line count. A task assumes the properties of the other tasks in all
+earlier cycles. Some tasks also assume helpers of the same cycle, which are
+proved by tasks of a lower rank that never rest on them, so the argument over
+time stays sound. The ranks head the task file. Each task cuts the inputs
+that its properties do not rest on and drops the assumptions it does not
+need, which only widens what is proved.
+
+The drain bound (every credit back within 604 cycles of quiet inputs) rests
+on a count of the work left that must fall by at least one in every quiet
+cycle. The induction step of that count (``landing.step``) did not finish in
+an 18-minute attempt, so ``landing.step`` and ``landing.drain`` are left out
+of ``make prove``, and the bound is checked only by ``landing.bmc``, which
+cannot reach it, and by simulation. They run alone with
+``make prove PROVE_TASKS="landing.step landing.drain"``.
 
 Every index reduced once per bag
 --------------------------------

@@ -89,8 +89,8 @@ and 3 (`make perf`; CI runs seed 1 inside `make test`), line and branch
 coverage (`make coverage`), the proofs of mutants m04, m12 and m13 (`make mutants-eqy`), the
 planted proof faults p01 to p04 (`make prove-rde-fault`,
 `make prove-merger-fault`, `make prove-landing-fault`), the landing proof
-tasks whose induction does not finish (`make prove PROVE_TASKS=landing.ring`
-and the like), synthesis and layout. Mutants m51, m58 and m59 have no
+drain-bound tasks whose induction does not finish
+(`make prove PROVE_TASKS="landing.step landing.drain"`), synthesis and layout. Mutants m51, m58 and m59 have no
 target that kills them and stay out of CI (see the known issues).
 A clean `.ci/run` from a fresh clone took 31 minutes on an 8-core machine:
 about 12 for lint, elab, the tests and the proofs side by side, and 19 for
@@ -125,7 +125,7 @@ Verification:
 | lines of `rtl/` covered | 90% | 99.9% (2,964 of 2,966), reduced-size top build | `make coverage` |
 | branches of `rtl/` covered | 90% | 99.6% (1,187 of 1,192), reduced-size top build | `make coverage` |
 | cover properties reached | all | 23 of 23 | `make coverage` |
-| properties proved unbounded | all listed | ID pool and merger in full; landing slots, reader order and credits assuming the ring invariants; the other landing properties to 10 cycles (see known issues) | `make prove` |
+| properties proved unbounded | all listed | ID pool and merger in full; every landing property but the drain bound (see known issues) | `make prove` |
 | planted test bugs killed, proved equivalent or waived | every row | 51 of 59 drawn rows killed, 3 proved equivalent, 2 waived, 3 open; 4 of 4 planted proof faults caught | `make mutants`, `make mutants-eqy` |
 
 Synthesis at the ASAP7 slow corner, 2,222 ps (450 MHz), full size
@@ -221,12 +221,12 @@ not run, unmet or weaker than it should be.
 - The FP32 multiplier's hand-written carry-save tree maps to 28% more cells
   than the multiplier that synthesis chose before (2,824 against 2,090
   cells), about 1% of the block's area over 144 multipliers.
-- The landing buffer's ring, line separation, write, landed-before-read and
-  drain properties are checked to 10 cycles from reset only, because their
-  induction steps did not finish in two or more attempts; the slot,
-  reader-order and credit proofs assume the ring invariants. The drain bound
-  of 604 cycles is stated, not proved. The read engine and merger proofs run
-  at 8 IDs and 4 slots only. See the verification document, Proofs.
+- The landing buffer's drain bound (every credit back within 604 cycles of
+  quiet inputs) is not proved: the induction step of its work count did not
+  finish in an 18-minute attempt, and the bounded check of 10 cycles cannot
+  reach it. Every other landing property is proved unbounded at 32 lines and
+  8 slots. The read engine and merger proofs run at 8 IDs and 4 slots only.
+  See the verification document, Proofs.
 - Coverage (`make coverage`) is measured on the reduced-size top-level build,
   because the instrumented full-size model takes too long to compile, and is
   not part of CI: it took 40 minutes on the shared machine. Verilator gives
