@@ -88,10 +88,11 @@ Outside CI, and run by their own targets: the performance runs on seeds 2
 and 3 (`make perf`; CI runs seed 1 inside `make test`), line and branch
 coverage (`make coverage`), the proofs of mutants m04, m12 and m13 (`make mutants-eqy`), the
 planted proof faults p01 to p04 (`make prove-rde-fault`,
-`make prove-merger-fault`, `make prove-landing-fault`), the landing proof
-drain-bound tasks whose induction does not finish
-(`make prove PROVE_TASKS="landing.step landing.drain"`), synthesis and layout. Mutants m51, m58 and m59 have no
-target that kills them and stay out of CI (see the known issues).
+`make prove-merger-fault`, `make prove-landing-fault`), the landing buffer's
+drain-bound tasks, whose induction does not finish
+(`make prove PROVE_TASKS="landing.step landing.drain"`), synthesis and layout.
+Mutants m51, m58 and m59 have no target that kills them and stay out of CI
+(see the known issues).
 A clean `.ci/run` from a fresh clone took 31 minutes on an 8-core machine:
 about 12 for lint, elab, the tests and the proofs side by side, and 19 for
 the 53 mutants marked for CI.
