@@ -53,6 +53,10 @@ export POST_CTS_TCL           = $(PNR_CONFIG_DIR)/cts_hook.tcl
 # setup is repaired once, on the parasitics of the global route
 export SKIP_INCREMENTAL_REPAIR = 0
 
+# A congested global route still writes its result, so that the stage's
+# figures exist; the overflow stays in the route's log and congestion report.
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -allow_congestion -verbose
+
 # per-corner figures after global route and after the final extraction
 export POST_GLOBAL_ROUTE_TCL = $(PNR_CONFIG_DIR)/grt_hook.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)/final_hook.tcl
