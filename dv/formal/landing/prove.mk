@@ -17,7 +17,6 @@ $(PROVE_BUILD)/landing.arrival/PASS $(PROVE_BUILD)/landing.beats/PASS: PROVE_TIM
 # A planted fault in a copy of the tree must make a landing proof fail: the oldest slot
 # is freed without waiting for its readers.
 LANDING_FAULT_FILE  := rtl/msm_landing_slots.sv
-LANDING_FAULT_LINE  := 50
 LANDING_FAULT_OLD   := live_r\[free_ptr_r\] \&\& readers_r\[free_ptr_r\] == '0 \&\& !free_blocked
 LANDING_FAULT_NEW   := live_r[free_ptr_r] \&\& !free_blocked
 LANDING_FAULT_TASKS := landing.bmc
@@ -35,7 +34,7 @@ prove-landing: $(PROVE_LANDING_SOURCES)
 prove-landing-fault:
 	rm -rf $(LANDING_FAULT_TREE) && mkdir -p $(LANDING_FAULT_TREE)
 	cp -r rtl dv sw scripts tools syn Makefile $(LANDING_FAULT_TREE)/
-	sed -i "$(LANDING_FAULT_LINE)s/$(LANDING_FAULT_OLD)/$(LANDING_FAULT_NEW)/" \
+	sed -i "s/$(LANDING_FAULT_OLD)/$(LANDING_FAULT_NEW)/" \
 	  $(LANDING_FAULT_TREE)/$(LANDING_FAULT_FILE)
 	! cmp -s $(LANDING_FAULT_FILE) $(LANDING_FAULT_TREE)/$(LANDING_FAULT_FILE)
 	@if $(MAKE) --no-print-directory -C $(LANDING_FAULT_TREE) prove \
