@@ -82,11 +82,11 @@ Results
      - Make target
    * - lines of ``rtl/``, top level at reduced size and unit testbenches
      - 90%
-     - 100.0% (3,042 of 3,042)
+     - 100.0% (3,037 of 3,037)
      - ``make coverage``
    * - branches of ``rtl/``, same runs
      - 90%
-     - 100.0% (1,225 of 1,225)
+     - 100.0% (1,221 of 1,221)
      - ``make coverage``
    * - cover properties reached
      - all

@@ -123,8 +123,8 @@ Verification:
 | figure | target | result | make target |
 | --- | --- | --- | --- |
 | pooled outputs bit-exact against the model | all | every vector of every test | `make test` |
-| lines of `rtl/` covered | 90% | 99.9% (2,964 of 2,966), reduced-size top build | `make coverage` |
-| branches of `rtl/` covered | 90% | 99.6% (1,187 of 1,192), reduced-size top build | `make coverage` |
+| lines of `rtl/` covered | 90% | 100.0% (3,037 of 3,037), reduced-size top build | `make coverage` |
+| branches of `rtl/` covered | 90% | 100.0% (1,221 of 1,221), reduced-size top build | `make coverage` |
 | cover properties reached | all | 23 of 23 | `make coverage` |
 | properties proved unbounded | all listed | ID pool and merger in full; every landing property but the drain bound (see known issues) | `make prove` |
 | planted test bugs killed, proved equivalent or waived | every row | 51 of 59 drawn rows killed, 3 proved equivalent, 2 waived, 3 open; 4 of 4 planted proof faults caught | `make mutants`, `make mutants-eqy` |
@@ -230,11 +230,10 @@ not run, unmet or weaker than it should be.
   See the verification document, Proofs.
 - Coverage (`make coverage`) is measured on the reduced-size top-level build,
   because the instrumented full-size model takes too long to compile, and is
-  not part of CI: it took 40 minutes on the shared machine. Verilator gives
-  continuous assignments no line points, so the line figure counts `always`
-  blocks and functions. The figure predates the ECC, back-to-back job and
-  review tests. Uncovered groups and their reasons are listed in the
-  verification document.
+  not part of CI: from a clean build it took 24 minutes with two jobs on the
+  shared machine. Verilator gives continuous assignments no line points, so
+  the line figure counts `always` blocks and functions. The exclusions and
+  their reasons are listed in the verification document.
 - Mutants m51, m58 and m59 survive every top-level test and are kept out of
   CI; both waivers are already used (m14, m26). m04's equivalence proof is
   a SymbiYosys induction on the planted copy rather than an equivalence
