@@ -164,61 +164,96 @@ The known issues list the paths under 5% of the period and the one that is
 partly logic depth.
 
 Layout of the reduced build (two tier banks and a 16 KB landing buffer, from
-the same RTL, config and constraints), ASAP7 at 450 MHz (`make pnr`):
+the same RTL, config and constraints), ASAP7 at 450 MHz, WC for setup and BC
+for hold with a 15 ps repair margin (`make pnr`, figures by `make pnr-report
+PNR_STAGE=grt`):
 
 | figure | WC | BC |
 | --- | --- | --- |
-| worst setup slack after the clock tree (placement wire estimates) | −1,266 ps | −958 ps |
-| worst hold slack after the clock tree | −1,076 ps | −668 ps |
-| stage reached | clock tree, timing repair skipped | |
-| core area, utilization | 984,185 µm², 46.4% | |
-| macros, cells | 396, 1,596,800 | |
+| worst setup slack after global route | −130 ps (output ports), +34 ps between registers | +411 ps |
+| worst hold slack after global route | −106 ps | −136 ps (output ports, against the WC tree) |
+| port hold at BC against the clock tree as built | | inputs −261 ps, outputs −46 ps |
+| clock tree insertion delay, skew | 815 to 1,181 ps, 366 ps | 518 to 1,010 ps at the registers |
+| stage reached | global route, 9,679 tracks over capacity on 5,090 gcell edges | |
+| core area, utilization | 1,023,571 µm², 47.7% | |
+| macros, cells (taps and fill left out) | 403, 1,766,949 | |
 | router violations | not measured, detailed route not run | |
-| equivalence check of the netlist | no answer (memory budget) | |
-| netlist simulation from X | control outputs known through reset, `bf16_single_table` passes | |
+| equivalence, netlist after global route against the synthesized one | equivalent, registers paired, in 110 s and 4.7 GB (`make pnr-eqcheck-layout`) | |
+| equivalence, synthesized netlist against RTL | no answer within 5 GB (`make pnr-eqcheck-synth`), see the known issues | |
+| simulation of the netlist after global route from X (`make pnr-gatesim`) | control outputs known through reset, `bf16_single_table` passes | |
+| planted netlist faults caught (`make pnr-gatesim-fault`) | 4 of 4 | |
 
-The layout run used the RTL as it stood before the last front-end,
-on-chip and arithmetic changes, misses timing and stops before global route;
-the failing paths are in the known issues.
+Synthesis of the reduced build took 9 minutes and the flow 63 minutes to the
+end of global route on 6 to 7 threads (`make pnr-times`). This is the second
+layout attempt, and both miss the clock; the known issues give the failing
+paths and what would fix them.
 
 ## Known issues
 
 No test of `make test` fails today. The list below holds what is not built,
 not run, unmet or weaker than it should be.
 
-- Layout (`make pnr`) has not reached a routed block. One attempt ran the
-  reduced build through placement and the clock tree (the clock tree's timing
-  repair did not converge on 1.4 million cells in the time at hand and was
-  skipped). At that stage setup misses by 1,266 ps at WC and 958 ps at BC,
-  and hold by 1,076 ps at WC and 668 ps at BC. The failing paths: in the
-  front end's offsets fetch (`msm_fe_offs`) the offsets-address RAM output
-  feeds a 42-bit add in the same cycle across a long wire, and needs a
-  register between them; the enables of one on-chip bank's 15 macros fan out
-  across the core; and the constraints time the ports against the ideal
-  clock, so after a 0.8 to 1.2 ns insertion delay every input hold path
-  fails. Detailed route, the router's violation count and the equivalence
-  check of a routed netlist are therefore still missing.
-- The equivalence check of the netlist against the RTL gave no answer: the
-  first layout had dropped five unread macros of the table-list stream
-  buffer (the synthesis script now keeps them), and the whole reduced netlist
-  ran out of the check's 10 GB budget. A check unit by unit needs a
-  hierarchical netlist.
-- The gate-level runs pass on the synthesized netlist and on the netlist
-  after the clock tree: every control output is known from the first clock
-  edge in reset, and `bf16_single_table` passes. No fault was planted in a
-  netlist copy to show that this run can fail.
+- Layout (`make pnr`) misses 450 MHz and has not reached a routed block.
+  Two attempts were made. The first, on an earlier RTL, stopped after the
+  clock tree with setup at −1,266 ps (WC) and hold at −1,076 ps. For the
+  second, the offsets fetch registers its address RAM output before the
+  42-bit line add, the ports are timed against a virtual clock with the
+  tree's insertion delay, hold is repaired after the clock tree and setup
+  after global route. On the current RTL that run ends global route with
+  setup at −130 ps at WC on three output ports (`m_axi_host_wdata`,
+  `m_axis_out_tdata`) and +34 ps between registers. Those output paths
+  start at registers that the tree reaches late (1,268 ps against the
+  constraints' 1,100 ps) and carry about 20 hold buffers each, which the
+  output hold check at BC asked for against the WC tree figure. Hold misses by 106 ps at WC into the output
+  write-data FIFO's RAM data pins, where the incremental global route moved
+  wires after the hold repair and no repair follows, and by 136 ps at BC on
+  output ports against the constraints' figure. The clock tree of this run
+  has a skew of 366 ps. A run of the same config on the RTL before the ECC
+  counter change gave −155 ps at WC (one merger multiplier's second stage)
+  and met hold at both corners with a 168 ps skew, so the figures move by
+  about 100 ps between runs. Global route overflows by 9,679 tracks, mostly
+  at the die's left edge, where 5,394 nets cross a band of 2,747 tracks
+  between a macro and the edge. Detailed route was not run: at 1.8 million
+  nets it takes hours beyond the time at hand, so the router's violation
+  count is missing. Fixes for a next attempt: port constraints per corner
+  (or ports timed from a register of the tree), pin placement that spreads
+  the ports along the edges, and a hold repair after the incremental
+  route.
+- The constraints give the port clock one source latency, the tree's
+  insertion delay at WC (1,100 ps). At BC the tree is shorter, so there the
+  output hold check is pessimistic and the input hold check optimistic. The
+  layout summary therefore re-times the ports at BC against the tree as
+  built, and that check fails: inputs by 261 ps and outputs by 46 ps, which
+  the flow's hold repair, working from the constraints, does not see. The
+  unit target `make pnr-unit UNIT=msm_fe_offs` shows the same on one unit
+  (inputs −9 ps at BC) and fails for it, with 0 router violations.
+- The equivalence check of the RTL against the flat synthesized netlist
+  (`make pnr-eqcheck-synth`) gives no answer within 5 GB, nor within 10 GB in
+  an earlier attempt. The routed netlist is checked against the synthesized
+  one, so the chain from RTL to layout is open at that step. Each unit is
+  proved equal to its RTL when synthesized alone (`make eqcheck-unit`, the
+  reducer with its FP32 modules kept whole), but those netlists are not the
+  layout's input: a chain unit by unit needs synthesis for layout to keep the
+  unit borders.
+- The planted netlist faults (`make pnr-gatesim-fault`) are two reset faults
+  on control outputs and two datapath faults on bit 20 of lane 0, which seed
+  1 of `bf16_single_table` exercises. A lost reset that reaches no control
+  output and no register read is not seen by the reset check.
 - The hold margin of the layout is 15 ps at BC. The macros have one Liberty
   view, read at both corners, and the BC library has no A to Y arcs for
   XOR2 and XNOR2, so those arcs are not timed at BC.
-- Synthesis meets 450 MHz with little margin on a few paths by the layout
-  estimate: +50 ps and +57 ps on the on-chip
-  reducer's path from the INT8 format register into the bias register, and
-  +60 ps on the off-chip one (`make synth`), below the 111 ps (5% of the
-  period) the design aims at. Under an ideal clock with unbuffered nets, the
-  reducers' accumulator path from the operand select (`prod_first_r`, which
-  drives about 250 loads) through the FP32 adder's exponent compare into its
-  first stage misses by 455 ps. That path is partly fan-out and partly logic
-  depth (about 35 cells), and a register on the operand select would cut it.
+- Synthesis (`make synth`) meets 450 MHz by the layout estimate with less
+  than 111 ps (5% of the period) to spare on four paths: +10 ps and +14 ps
+  from the on-chip reducer's INT8 format register into its bias register,
+  +10 ps through the second stage of the off-chip reducer's accumulator
+  adder (add and leading-zero count), and +11 ps through the second stage of
+  its bias adder. Under an ideal clock with unbuffered nets, the reducers'
+  accumulator path from the operand select (`prod_first_r`, about 250 loads)
+  through the FP32 adder's magnitude compare into its first stage misses by
+  393 ps; it is partly fan-out and partly logic depth (a 31-bit compare that
+  synthesis builds as a chain), and a register on the operand select would
+  cut it. The figures of the estimate move by 10 to 30 ps between syntheses
+  of nearly the same RTL.
 - The FP32 multiplier's hand-written carry-save tree maps to 28% more cells
   than the multiplier that synthesis chose before (2,824 against 2,090
   cells), about 1% of the block's area over 144 multipliers.
