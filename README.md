@@ -204,10 +204,11 @@ not run, unmet or weaker than it should be.
   `m_axis_out_tdata`) and +34 ps between registers. Those output paths
   start at registers that the tree reaches late (1,268 ps against the
   constraints' 1,100 ps) and carry about 20 hold buffers each, which the
-  output hold check at BC asked for against the WC tree figure. Hold misses by 106 ps at WC into the output
-  write-data FIFO's RAM data pins, where the incremental global route moved
-  wires after the hold repair and no repair follows, and by 136 ps at BC on
-  output ports against the constraints' figure. The clock tree of this run
+  output hold check at BC asked for against the WC tree figure. Hold misses
+  by 106 ps at WC into the output write-data FIFO's RAM data pins, where the
+  incremental global route moved wires after the hold repair and no repair
+  follows, and by 136 ps at BC on output ports against the constraints'
+  figure. The clock tree of this run
   has a skew of 366 ps. A run of the same config on the RTL before the ECC
   counter change gave −155 ps at WC (one merger multiplier's second stage)
   and met hold at both corners with a 168 ps skew, so the figures move by
@@ -239,7 +240,9 @@ not run, unmet or weaker than it should be.
   on control outputs and two datapath faults on bit 20 of lane 0, which seed
   1 of `bf16_single_table` exercises. A lost reset that reaches no control
   output and no register read is not seen by the reset check.
-- The hold margin of the layout is 15 ps at BC. The macros have one Liberty
+- The hold margin of the layout is 15 ps at BC. The flow notes give 0.15 ns
+  for a kit timed in nanoseconds at a far longer period, and 15 ps is a
+  reading of that for ASAP7 that has not been confirmed. The macros have one Liberty
   view, read at both corners, and the BC library has no A to Y arcs for
   XOR2 and XNOR2, so those arcs are not timed at BC.
 - Synthesis (`make synth`) meets 450 MHz by the layout estimate with less
