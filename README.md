@@ -93,9 +93,10 @@ drain-bound tasks, whose induction does not finish
 (`make prove PROVE_TASKS="landing.step landing.drain"`), synthesis and layout.
 Mutants m51, m58 and m59 have no target that kills them and stay out of CI
 (see the known issues).
-A clean `.ci/run` from a fresh clone took 31 minutes on an 8-core machine:
-about 12 for lint, elab, the tests and the proofs side by side, and 19 for
-the 53 mutants marked for CI.
+A clean `.ci/run` from a fresh clone took 45 minutes on an 8-core machine
+that was also running netlist checks: about 21 for lint, elab, the tests and
+the proofs side by side (the proofs alone 15), and 24 for the 53 mutants
+marked for CI, all killed or waived.
 
 ## Measured results
 
