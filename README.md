@@ -179,8 +179,8 @@ PNR_STAGE=grt`):
 | core area, utilization | 1,023,571 µm², 47.7% | |
 | macros, cells (taps and fill left out) | 403, 1,766,949 | |
 | router violations | not measured, detailed route not run | |
-| equivalence, netlist after global route against the synthesized one | equivalent, registers paired, in 110 s and 4.7 GB (`make pnr-eqcheck-layout`) | |
-| equivalence, synthesized netlist against RTL | no answer within 5 GB (`make pnr-eqcheck-synth`), see the known issues | |
+| equivalence, netlist after global route against the synthesized one | equivalent, registers paired, in 110 s and 4.7 GB | |
+| equivalence, synthesized netlist against RTL | no answer within 5 GB, see the known issues | |
 | simulation of the netlist after global route from X (`make pnr-gatesim`) | control outputs known through reset, `bf16_single_table` passes | |
 | planted netlist faults caught (`make pnr-gatesim-fault`) | 4 of 4 | |
 
@@ -230,10 +230,11 @@ not run, unmet or weaker than it should be.
   unit target `make pnr-unit UNIT=msm_fe_offs` shows the same on one unit
   (inputs −9 ps at BC) and fails for it, with 0 router violations.
 - The equivalence check of the RTL against the flat synthesized netlist
-  (`make pnr-eqcheck-synth`) gives no answer within 5 GB, nor within 10 GB in
+  (a step of `make pnr`) gives no answer within 5 GB, nor within 10 GB in
   an earlier attempt. The routed netlist is checked against the synthesized
   one, so the chain from RTL to layout is open at that step. Each unit is
-  proved equal to its RTL when synthesized alone (`make eqcheck-unit`, the
+  proved equal to its RTL when synthesized alone (the unit check in
+  `tools/README.rst`, the
   reducer with its FP32 modules kept whole), but those netlists are not the
   layout's input: a chain unit by unit needs synthesis for layout to keep the
   unit borders.
