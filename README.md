@@ -231,13 +231,12 @@ not run, unmet or weaker than it should be.
   (inputs −9 ps at BC) and fails for it, with 0 router violations.
 - The equivalence check of the RTL against the flat synthesized netlist
   (a step of `make pnr`) gives no answer within 5 GB, nor within 10 GB in
-  an earlier attempt. The routed netlist is checked against the synthesized
-  one, so the chain from RTL to layout is open at that step. Each unit is
-  proved equal to its RTL when synthesized alone (the unit check in
-  `tools/README.rst`, the
-  reducer with its FP32 modules kept whole), but those netlists are not the
-  layout's input: a chain unit by unit needs synthesis for layout to keep the
-  unit borders.
+  an earlier attempt. The netlist after global route is proved equal to the
+  synthesized one, so the chain from RTL to layout is open at the first
+  step. Each unit is proved equal to its RTL when synthesized alone (the unit
+  check in `tools/README.rst`, the reducer with its FP32 modules kept whole),
+  but those netlists are not the layout's input: a chain unit by unit needs
+  synthesis for layout to keep the unit borders.
 - The planted netlist faults (`make pnr-gatesim-fault`) are two reset faults
   on control outputs and two datapath faults on bit 20 of lane 0, which seed
   1 of `bf16_single_table` exercises. A lost reset that reaches no control
