@@ -46,7 +46,7 @@ export SKIP_LAST_GASP    = 1
 # Setup repair after the clock tree is skipped: over 14,000 endpoints fail
 # after placement, and in the first layout run the repair made the worst path
 # worse and had not finished when it was stopped. Hold is repaired in the
-# hook, and setup after global route.
+# hook, and setup and hold again after global route.
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL           = $(PNR_CONFIG_DIR)/cts_hook.tcl
 
