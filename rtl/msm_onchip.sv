@@ -659,6 +659,11 @@ module msm_onchip
     ));
   end
 
+  // every read slot can report an event in the same cycle
+  if (SLOTS >= 2 ** ECC_EV_W) begin : g_ecc_count_width
+    $error("ECC_EV_W is too narrow for %0d read slots", SLOTS);
+  end
+
   c_ecc_corrected :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) res_corr != '0);
   c_ecc_uncorrectable :
