@@ -346,8 +346,9 @@ Output stage (``msm_output``)
 
 The output stage takes the job records in order. In stream mode each vector
 becomes one packet. In memory mode the vector beats are written from the
-output address, the poison bitmap is collected in a buffer and written
-after the last vector, and the job completes when every write response has
+output address, and the poison bits of every 512 vectors are collected in
+a one-beat buffer and written after the last of those vectors (or the job's
+last vector), and the job completes when every write response has
 returned. Completions are issued strictly in job order.
 
 Status (``msm_status``)

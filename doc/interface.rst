@@ -588,9 +588,11 @@ Memory mode
 
 Beat ``k`` of the job's vector stream is written to ``out_addr + 64k``, so the
 vectors lie back to back from the output address, each padded to a whole
-number of 64-byte beats. Padding bytes are written as zero. After the vectors
-the engine writes the poison bitmap of ``ceil(B * T / 512)`` beats to
-``bitmap_addr``. Bit ``v`` of the bitmap (byte ``v / 8``, bit ``v mod 8``) is
+number of 64-byte beats. Padding bytes are written as zero. The poison
+bitmap of ``ceil(B * T / 512)`` beats goes to ``bitmap_addr``. Bitmap beat
+``k`` covers vectors ``512k`` to ``512k + 511`` and is written after the last
+of them, or after the job's last vector, so the bitmap writes are interleaved
+with the vector writes of a long job. Bit ``v`` of the bitmap (byte ``v / 8``, bit ``v mod 8``) is
 1 when vector ``v`` of the job, counted in output order from 0, is poisoned.
 Bitmap bits beyond the job's last vector are written as zero. Write bursts
 are of free length and never cross 4 KB, and the engine may write the
