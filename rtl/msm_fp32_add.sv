@@ -26,6 +26,9 @@ module msm_fp32_add
   logic b_nan;
   logic a_inf;
   logic b_inf;
+  logic exp_equal;
+  logic b_exp_larger;
+  logic b_frac_larger;
   logic b_larger;
   logic [EXP_W-1:0] a_eff_exp;
   logic [EXP_W-1:0] b_eff_exp;
@@ -34,8 +37,10 @@ module msm_fp32_add
   logic [EXP_W-1:0] diff_ab;
   logic [EXP_W-1:0] diff_ba;
   logic [EXP_W-1:0] exp_diff;
-  logic [SIG_W-1:0] small_sig;
-  logic [WIDE_W-1:0] small_wide;
+  logic [SIG_W-1:0] shift_sig;
+  logic [WIDE_W-1:0] shift_wide;
+  logic [ALIGN_W-1:0] shift_aligned;
+  logic [SIG_W-1:0] equal_sig;
   logic [ALIGN_W-1:0] small_aligned;
   logic special;
   logic [31:0] special_value;
@@ -55,21 +60,32 @@ module msm_fp32_add
   assign a_sig = {a_exp != '0, a_frac};
   assign b_sig = {b_exp != '0, b_frac};
 
-  assign b_larger = i_b[30:0] > i_a[30:0];
+  // magnitude order of the raw fields
+  assign exp_equal = a_exp == b_exp;
+  assign b_exp_larger = b_exp > a_exp;
+  assign b_frac_larger = b_frac > a_frac;
+  assign b_larger = exp_equal ? b_frac_larger : b_exp_larger;
+
+  // The aligner is ordered by the exponents alone, so it does not wait for the
+  // fraction compare. With equal exponents the shift is zero and the fraction
+  // compare picks the smaller significand beside it.
   assign diff_ab = a_eff_exp - b_eff_exp;
   assign diff_ba = b_eff_exp - a_eff_exp;
-  assign exp_diff = b_larger ? diff_ba : diff_ab;
-  assign small_sig = b_larger ? a_sig : b_sig;
+  assign exp_diff = b_exp_larger ? diff_ba : diff_ab;
+  assign shift_sig = b_exp_larger ? a_sig : b_sig;
 
   // shifted-out bits collapse into the sticky bit
-  assign small_wide = {small_sig, (ALIGN_W - 1)'(0)} >> exp_diff[4:0];
+  assign shift_wide = {shift_sig, (ALIGN_W - 1)'(0)} >> exp_diff[4:0];
   always_comb begin
     if (exp_diff >= EXP_W'(ALIGN_W - 1)) begin
-      small_aligned = {(ALIGN_W - 1)'(0), small_sig != '0};
+      shift_aligned = {(ALIGN_W - 1)'(0), shift_sig != '0};
     end else begin
-      small_aligned = {small_wide[WIDE_W-1-:ALIGN_W-1], small_wide[WIDE_W-ALIGN_W:0] != '0};
+      shift_aligned = {shift_wide[WIDE_W-1-:ALIGN_W-1], shift_wide[WIDE_W-ALIGN_W:0] != '0};
     end
   end
+
+  assign equal_sig = b_frac_larger ? a_sig : b_sig;
+  assign small_aligned = exp_equal ? {equal_sig, 3'b000} : shift_aligned;
 
   always_comb begin
     special = 1'b1;
@@ -99,7 +115,7 @@ module msm_fp32_add
       s1_special_value <= special_value;
       s1_sign <= b_larger ? i_b[31] : i_a[31];
       s1_sub <= i_a[31] ^ i_b[31];
-      s1_exp <= b_larger ? b_eff_exp : a_eff_exp;
+      s1_exp <= b_exp_larger ? b_eff_exp : a_eff_exp;
       s1_big_sig <= b_larger ? b_sig : a_sig;
       s1_small <= small_aligned;
     end
