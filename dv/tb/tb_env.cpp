@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 
 namespace tb {
@@ -734,6 +735,9 @@ Env::Env(uint64_t seed, const std::vector<std::string>& plusargs)
   t.i_clk = 0;
   t.i_rst_n = 0;
   for (const auto& arg : plusargs) {
+    if (arg.rfind("+set=", 0) == 0) parse_settings(arg.substr(5));
+  }
+  for (const auto& arg : plusargs) {
     if (arg.rfind("+pooldump=", 0) == 0) {
       pool_dump_ = std::make_unique<PoolDump>();
       if (!pool_dump_->open(arg.substr(10))) error("pool dump: " + pool_dump_->error());
@@ -750,6 +754,74 @@ Env::Env(uint64_t seed, const std::vector<std::string>& plusargs)
     }
   }
 #endif
+}
+
+void Env::parse_settings(const std::string& text) {
+  // register settings written by start(), and the error rates of the random tests
+  static const std::set<std::string> read_by_tests{
+      "full_credit",    "merge_window",     "sched_margin",     "index_oob_rate",  "csr_error_rate",
+      "row_error_rate", "offsets_error_rate", "write_error_rate", "tlist_error_rate", "ecc_single_rate",
+      "ecc_double_rate"};
+  size_t start = 0;
+  while (start < text.size()) {
+    const size_t comma = text.find(',', start);
+    const size_t end = comma == std::string::npos ? text.size() : comma;
+    const std::string item = text.substr(start, end - start);
+    start = end + 1;
+    const size_t equals = item.find('=');
+    char* parsed_end = nullptr;
+    const std::string name = item.substr(0, equals);
+    const double value = equals == std::string::npos ? 0.0 : std::strtod(item.c_str() + equals + 1, &parsed_end);
+    if (equals == std::string::npos || parsed_end == item.c_str() + equals + 1 || *parsed_end != '\0') {
+      error("setting '" + item + "' is not NAME=VALUE");
+      continue;
+    }
+    settings_[name] = value;
+    const std::map<std::string, uint32_t*> counts{
+        {"host_latency_min", &traffic.host_latency_min},   {"host_latency_max", &traffic.host_latency_max},
+        {"host_b_latency_max", &traffic.host_b_latency_max}, {"host_fixed_cycles", &traffic.host_fixed_cycles},
+        {"table_latency_min", &traffic.table_latency_min}, {"table_latency_max", &traffic.table_latency_max},
+        {"table_fixed_cycles", &traffic.table_fixed_cycles}};
+    const std::map<std::string, double*> shares{
+        {"host_arready", &traffic.host_arready},   {"host_rgap", &traffic.host_rgap},
+        {"host_awready", &traffic.host_awready},   {"host_wready", &traffic.host_wready},
+        {"table_arready", &traffic.table_arready}, {"table_rgap", &traffic.table_rgap},
+        {"stream_tready", &traffic.stream_tready}, {"axil_ready", &traffic.axil_ready},
+        {"load_ready", &traffic.load_ready}};
+    const std::map<std::string, bool*> flags{{"host_interleave", &traffic.host_interleave},
+                                             {"host_fixed_latency", &traffic.host_fixed_latency},
+                                             {"table_interleave", &traffic.table_interleave},
+                                             {"table_fixed_latency", &traffic.table_fixed_latency}};
+    if (counts.count(name)) {
+      uint32_t* field = counts.at(name);
+      const uint32_t held = static_cast<uint32_t>(value);
+      traffic_settings_.push_back([field, held] { *field = held; });
+    } else if (shares.count(name)) {
+      // a ready or valid share of 0 would stall the port for good
+      if (value > 1.0 || (value <= 0.0 && name.find("gap") == std::string::npos)) {
+        error("setting " + name + " must lie in 0 to 1 and above 0 unless a gap");
+      }
+      double* field = shares.at(name);
+      traffic_settings_.push_back([field, value] { *field = value; });
+    } else if (flags.count(name)) {
+      bool* field = flags.at(name);
+      const bool held = value != 0.0;
+      traffic_settings_.push_back([field, held] { *field = held; });
+    } else if (!read_by_tests.count(name)) {
+      error("unknown setting " + name);
+    }
+  }
+  for (const auto& bounds : {std::pair<const char*, const char*>{"host_latency_min", "host_latency_max"},
+                             std::pair<const char*, const char*>{"table_latency_min", "table_latency_max"}}) {
+    const double low = setting(bounds.first, 1.0);
+    const double high = setting(bounds.second, 1e9);
+    if (low > high) error(std::string("setting ") + bounds.first + " above " + bounds.second);
+  }
+}
+
+double Env::setting(const std::string& name, double fallback) const {
+  const auto found = settings_.find(name);
+  return found == settings_.end() ? fallback : found->second;
 }
 
 Env::~Env() {
@@ -777,6 +849,7 @@ void Env::cycle() {
     if (cycle_ == watchdog) error("watchdog: test exceeded its cycle budget");
     throw std::runtime_error("watchdog");
   }
+  for (const auto& hold : traffic_settings_) hold();
   Vmsm_top& t = *top_;
   host.drive(t);
   table0.drive();

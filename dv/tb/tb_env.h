@@ -439,6 +439,11 @@ class Env {
   bool ecc_addr_certain = false;
   std::vector<msm::LogEntry> log_seen;
 
+  // soak settings given as +set=NAME=VALUE[,NAME=VALUE...]; a traffic knob
+  // holds against the test's own choice, the others are read where used
+  double setting(const std::string& name, double fallback) const;
+  bool has_setting(const std::string& name) const { return settings_.count(name) != 0; }
+
   msm::ModelMemories memories() const {
     return msm::ModelMemories{&host.memory, &host.read_errors, &offchip, &offchip_errors, &tier};
   }
@@ -449,7 +454,11 @@ class Env {
   void complete_through(uint32_t consumer);
   std::vector<DumpEntry> dump_entries(const msm::JobResult& result);
 
+  void parse_settings(const std::string& text);
+
   std::unique_ptr<PoolDump> pool_dump_;
+  std::map<std::string, double> settings_;
+  std::vector<std::function<void()>> traffic_settings_;
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vmsm_top> top_;

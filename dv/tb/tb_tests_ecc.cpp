@@ -365,10 +365,10 @@ void test_random_ecc(Env& env) {
     uint32_t doubled = 0;
     for (uint32_t line : lines) {
       if (env.tier.faulty_lines().size() > 64) break;
-      if (env.random().chance(0.01)) {
+      if (env.random().chance(env.setting("ecc_single_rate", 0.01))) {
         env.inject_ecc(line, env.random().below(8), env.random().below(msm::kCodeBits));
         ++single;
-      } else if (env.random().chance(0.0025)) {
+      } else if (env.random().chance(env.setting("ecc_double_rate", 0.0025))) {
         inject_double(env, line, env.random().below(8));
         ++doubled;
       }
