@@ -35,7 +35,7 @@ DV_VERILATOR_FLAGS := --cc --exe --build --assert -Wno-fatal --x-assign unique -
 	--top-module msm_top -j $(DV_JOBS) -CFLAGS "$(DV_CXXFLAGS) -I$(abspath $(DV_DIR))/model -I$(abspath $(DV_DIR))/tb"
 
 .PHONY: dv-model-test dv-build dv-test dv-perf dv-clean dv-trace-build dv-build-reduced dv-test-reduced \
-	dv-pool-check
+	dv-pool-check soak
 
 $(DV_BUILD)/model_test: $(DV_MODEL_SRC) $(DV_DIR)/model/msm_model_test.cpp $(DV_HEADERS) sw/msm_regs.h
 	@mkdir -p $(DV_BUILD)
@@ -113,6 +113,27 @@ dv-perf: dv-build
 	 xargs -P $(DV_JOBS) -n 2 sh -c '$(DV_BUILD)/obj/tb +test=$$0 +seed=$$1 +verilator+rand+reset+2 \
 	   > $(DV_BUILD)/perf/$$0.$$1.log 2>&1; grep -h -E "^(PASS|FAIL) " $(DV_BUILD)/perf/$$0.$$1.log; true'
 	@$(PYTHON) $(DV_DIR)/py/perf_table.py --tests "$(DV_PERF_TESTS)" --seeds "$(DV_PERF_SEEDS)" $(DV_BUILD)/perf
+
+# seed soak, outside CI: every random test on SOAK_SEEDS new seeds at both
+# sizes, each run with memory, backpressure, register and error settings
+# drawn from its test and seed (SOAK_PLAIN=1 keeps the tests' own settings)
+SOAK_FIRST_SEED ?= 1000
+SOAK_SEEDS ?= 20
+SOAK_JOBS ?= 2
+SOAK_PLAIN ?= 0
+SOAK_TESTS ?= random_mix random_bf16_sum random_bf16_one_copy random_errors random_reset random_ecc \
+	random_job_stream random_latency
+# the tests whose tables are scaled to the reduced tier
+SOAK_TESTS_REDUCED ?= random_mix random_errors random_reset random_ecc random_job_stream random_latency
+SOAK_ARGS = --first-seed $(SOAK_FIRST_SEED) --seeds $(SOAK_SEEDS) --jobs $(SOAK_JOBS) $(if $(filter 1,$(SOAK_PLAIN)),--plain)
+
+soak: dv-build dv-build-reduced
+	@status=0; \
+	$(PYTHON) $(DV_DIR)/py/soak.py --tb $(DV_BUILD)/obj/tb --tests "$(SOAK_TESTS)" $(SOAK_ARGS) \
+		--logs $(DV_BUILD)/soak || status=1; \
+	$(PYTHON) $(DV_DIR)/py/soak.py --tb $(DV_BUILD_REDUCED)/obj/tb --tests "$(SOAK_TESTS_REDUCED)" $(SOAK_ARGS) \
+		--logs $(DV_BUILD_REDUCED)/soak || status=1; \
+	exit $$status
 
 dv-clean:
 	rm -rf $(DV_BUILD)
