@@ -630,15 +630,28 @@ void first_cycle_accesses(Env& env) {
     for (auto& byte : line) byte = static_cast<uint8_t>(env.random().next());
   }
   write.strobes.assign(2, ~0ull);
+  // the read takes a loaded line without injected errors, because a line
+  // never written holds unknown words whose ECC outcome nothing predicts
+  auto clean = [&](uint32_t line) {
+    return line != 100 && line != 101 && env.tier.written(line) && !env.tier.correctable(line) &&
+           !env.tier.uncorrectable(line);
+  };
+  uint32_t read_line = 200;
+  for (uint32_t line = 0; !clean(read_line) && line < env.tier.lines(); ++line) read_line = line;
+  if (!clean(read_line)) {
+    env.error("test construction: no loaded tier line for the first-cycle read");
+    return;
+  }
   LoadDriver::Burst read;
   read.id = 4;
-  read.address = 64 * 200;
+  read.address = 64 * read_line;
   read.beats = 1;
   env.load.start(&write);
   env.load.start(&read);
   env.wait_until([&] { return access.done && write.done && read.done; }, 5000, "first-cycle accesses");
   if (access.read_data != msm::reg::kIdValue || access.resp) env.error("register read in the first cycle failed");
   if (write.resp) env.error("load write in the first cycle failed");
+  env.check_load_read(read);
   env.tier.write_line(100, write.data[0].data(), ~0ull);
   env.tier.write_line(101, write.data[1].data(), ~0ull);
   std::vector<Line> back;
