@@ -774,6 +774,22 @@ void test_shared_storage(Env& env) {
   bench.run(0x600, {TableUse{60}, TableUse{61}, TableUse{60}, TableUse{61}}, bags);
 }
 
+// two tables on the same off-chip lines, the longer row first in every
+// sample, and an error response on a line that only the longer row covers;
+// the shorter row joins the longer read when merging is on
+void test_shared_storage_row_error(Env& env) {
+  Bench bench(env);
+  const msm::MapEntry longer = bench.place(62, 128, {{16, Tier::kOffChip}});
+  msm::MapEntry shorter = longer;
+  shorter.dim = 32;
+  bench.commit(63, shorter);
+  const msm::Range& range = longer.ranges[0];
+  for (uint32_t row = 0; row < 16; row += 3) env.offchip_errors.set((range.base + row * range.stride + 3) * 64, msm::reg::kSlvErr);
+  Bags bags;
+  for (uint32_t row = 0; row < 16; ++row) bags.push_back({{row}, {row}});
+  bench.run(0x620, {TableUse{62}, TableUse{63}}, bags);
+}
+
 void test_same_row_1024(Env& env) {
   Bench bench(env);
   bench.place_mixed(70, 128, 2, 4);
@@ -1533,6 +1549,7 @@ const std::vector<TestCase>& test_cases() {
       {"memory_mode", test_memory_mode, 600000},
       {"output_write_error", test_output_write_error, 400000},
       {"shared_storage", test_shared_storage, 400000},
+      {"shared_storage_row_error", test_shared_storage_row_error, 400000},
       {"same_row_1024", test_same_row_1024, 400000},
       {"load_port", test_load_port, 400000},
       {"load_bursts", test_load_bursts, 600000},
