@@ -784,7 +784,9 @@ void test_shared_storage_row_error(Env& env) {
   shorter.dim = 32;
   bench.commit(63, shorter);
   const msm::Range& range = longer.ranges[0];
-  for (uint32_t row = 0; row < 16; row += 3) env.offchip_errors.set((range.base + row * range.stride + 3) * 64, msm::reg::kSlvErr);
+  for (uint32_t row = 0; row < 16; row += 3) {
+    env.offchip_errors.set((range.base + row * range.stride + 3) * 64, msm::reg::kSlvErr);
+  }
   Bags bags;
   for (uint32_t row = 0; row < 16; ++row) bags.push_back({{row}, {row}});
   bench.run(0x620, {TableUse{62}, TableUse{63}}, bags);
