@@ -1337,17 +1337,25 @@ void test_random_errors(Env& env) {
       const uint32_t last = env.host.memory.read32((desc.offsets & ~3ull) + 4ull * job.batch);
       for (uint32_t k = first; k < last; ++k) {
         const uint64_t address = (desc.indices & ~3ull) + 4ull * k;
-        if (random.chance(env.setting("index_oob_rate", 0.02))) env.host.memory.write32(address, table_rows(entry) + random.below(5));
-        if (random.chance(env.setting("csr_error_rate", 0.005))) env.host.read_errors.set(address, random.chance(0.5) ? 2 : 3);
+        if (random.chance(env.setting("index_oob_rate", 0.02))) {
+          env.host.memory.write32(address, table_rows(entry) + random.below(5));
+        }
+        if (random.chance(env.setting("csr_error_rate", 0.005))) {
+          env.host.read_errors.set(address, random.chance(0.5) ? 2 : 3);
+        }
         // off-chip row lines that answer with an error
         const msm::RowLookup row = env.model.lookup(entry, env.host.memory.read32(address));
         if (!row.address_error && row.tier == Tier::kOffChip && random.chance(env.setting("row_error_rate", 0.03))) {
           env.offchip_errors.set((row.line + random.below(row.lines)) * 64, random.chance(0.5) ? 2 : 3);
         }
       }
-      if (random.chance(env.setting("offsets_error_rate", 0.2))) env.host.read_errors.set((desc.offsets & ~3ull) + 4ull * random.below(job.batch + 1), 2);
+      if (random.chance(env.setting("offsets_error_rate", 0.2))) {
+        env.host.read_errors.set((desc.offsets & ~3ull) + 4ull * random.below(job.batch + 1), 2);
+      }
     }
-    if (job.memory_mode && random.chance(env.setting("write_error_rate", 0.3))) env.host.write_errors.set(job.out_addr + 64 * random.below(4), 2);
+    if (job.memory_mode && random.chance(env.setting("write_error_rate", 0.3))) {
+      env.host.write_errors.set(job.out_addr + 64 * random.below(4), 2);
+    }
   }
   if (random.chance(env.setting("tlist_error_rate", 0.3))) env.host.read_errors.set(jobs[1].table_list, 2);
   for (const auto& job : jobs) env.submit(job);
