@@ -266,7 +266,7 @@ The merge directory is set-associative, hashed on line address and held in
 1r1w arrays. An entry is valid only while the slot ring still holds that
 slot for that line address, so a free needs no directory write. An insert is
 visible to the next cycle's row through a flop bypass. A row joins a slot in
-flight only when the slot covers at least the row's lines, the slot's first
+flight only when the slot covers exactly the row's lines, the slot's first
 line is within ``MERGE_WINDOW`` lines of the allocation point and the slot
 has fewer than eight waiters. The window keeps a waiter from pinning
 in-flight lines, because frees are in issue order. A merged row hands back

@@ -263,6 +263,18 @@ their make target. Runs marked planned do not exist yet.
      - Top-level ``review_list_rewrite``: K's first descriptor names a table
        with ``D`` = 0, is rewritten once halted, and K runs with the new
        list and no error-log entry.
+   * - 21
+     - Two tables share storage with different row lengths, and the longer
+       row's read has an error response on a line beyond the shorter row.
+       The shorter row joined that read in flight, so its bag is poisoned
+       for a line it never reads, and the poisoned bags depend on whether
+       rows merged.
+     - medium
+     - A row joins only a read of exactly its own line count, so every
+       waiter reads every line of the read and a read's error poisons
+       exactly the rows that consume it.
+     - Top-level ``shared_storage_row_error`` (found by the seed sweep of
+       ``make soak``).
 
 Invariants
 ----------

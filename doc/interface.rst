@@ -921,7 +921,7 @@ affects any result.
 ``MERGE_WINDOW`` bounds the miss merge. An off-chip row joins a read already
 in flight for the same line only when that read's first landing line is at
 most ``MERGE_WINDOW`` lines behind the current allocation point, the read
-covers at least as many lines as the row, and fewer than eight rows have
+covers exactly as many lines as the row, and fewer than eight rows have
 already joined it. The value 0 disables merging. The reset value is 3/16 of
 the landing buffer's lines, 192 at full size (64 KB) and 48 at the reduced
 size (16 KB).

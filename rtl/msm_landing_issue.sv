@@ -181,11 +181,13 @@ module msm_landing_issue
   assign bypass_distance = alloc_line_r - insert_entry_r.base;
   assign ram_distance = alloc_line_r - slot_rdata.base;
 
+  // A row joins only a read of its own line count. A read's error response
+  // poisons every waiter, which is exact only when each waiter reads every line.
   assign bypass_ok = insert_valid_r
                   && insert_entry_r.line == s2_row_r.line
                   && i_candidate_live[0]
                   && i_candidate_waiters[0] < WAITER_W'(MAX_WAITERS)
-                  && insert_entry_r.lines >= s2_row_r.lines
+                  && insert_entry_r.lines == s2_row_r.lines
                   && (LND_LINE_W + 1)'(bypass_distance) <= i_merge_window;
 
   // a slot allocated in the previous cycle is not yet in the slot RAM
@@ -194,7 +196,7 @@ module msm_landing_issue
                && slot_rdata.line == s2_row_r.line
                && i_candidate_live[1]
                && i_candidate_waiters[1] < WAITER_W'(MAX_WAITERS)
-               && slot_rdata.lines >= s2_row_r.lines
+               && slot_rdata.lines == s2_row_r.lines
                && (LND_LINE_W + 1)'(ram_distance) <= i_merge_window;
 
   assign merge = s2_valid_r && (bypass_ok || ram_ok);
@@ -339,7 +341,7 @@ module msm_landing_issue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fresh |-> rd_push_ready);
   a_merge_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    merge |-> (bypass_ok ? insert_entry_r.lines : slot_rdata.lines) >= s2_row_r.lines);
+    merge |-> (bypass_ok ? insert_entry_r.lines : slot_rdata.lines) == s2_row_r.lines);
   a_merge_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     merge |-> (bypass_ok ? i_candidate_live[0] : i_candidate_live[1]));
