@@ -67,6 +67,7 @@ module msm_onchip_rows
   logic       [      PTR_W-1:0] grant_ptr_r;
   logic       [      PTR_W-1:0] head_ptr_r;
   logic       [      PTR_W-1:0] used;
+  logic                         rob_full_r;
   logic       [      PTR_W-1:0] ungranted;
   logic       [  ROB_DEPTH-1:0] lo_req_r;
   logic       [  ROB_DEPTH-1:0] hi_req_r;
@@ -113,7 +114,7 @@ module msm_onchip_rows
   // row expander
   assign alloc_has_hi = row_left_r > ROW_LINES_W'(1);
   assign alloc_last   = row_left_r <= ROW_LINES_W'(2);
-  assign alloc        = row_valid_r && used != PTR_W'(ROB_DEPTH);
+  assign alloc        = row_valid_r && !rob_full_r;
   assign row_take     = i_row_valid && o_row_ready;
   assign o_row_ready  = i_live && (!row_valid_r || (alloc && alloc_last));
 
@@ -257,6 +258,7 @@ module msm_onchip_rows
       alloc_ptr_r <= '0;
       grant_ptr_r <= '0;
       head_ptr_r  <= '0;
+      rob_full_r  <= 1'b0;
       lo_req_r    <= '0;
       hi_req_r    <= '0;
       lo_done_r   <= '0;
@@ -281,6 +283,9 @@ module msm_onchip_rows
       if (rd_issue) begin
         head_ptr_r <= head_ptr_r + 1'b1;
       end
+      // full is kept in a flop so that the row ready does not wait on the
+      // pointer difference, whose head pointer has a wide fan-out
+      rob_full_r <= !rd_issue && (rob_full_r || (alloc && used == PTR_W'(ROB_DEPTH - 1)));
     end
   end
 
@@ -397,6 +402,8 @@ module msm_onchip_rows
   a_rob_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     used <= PTR_W'(ROB_DEPTH) && ungranted <= used);
+  a_rob_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rob_full_r == (used == PTR_W'(ROB_DEPTH)));
   a_occ_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_r + 2'(rd_pend_r) <= 2'd2);
   a_grant_banks :
