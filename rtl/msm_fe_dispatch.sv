@@ -89,6 +89,7 @@ module msm_fe_dispatch
   logic                               tier_valid        [NUM_TIERS];
   logic                               tier_pop          [NUM_TIERS];
   logic    [                     1:0] push_n            [NUM_TIERS];
+  logic    [               CNT_W-1:0] count_push        [NUM_TIERS];
   row_t                               push_row          [NUM_TIERS] [         2];
   logic                               held_valid_nxt    [NUM_TIERS];
   row_t                               held_row_nxt      [NUM_TIERS];
@@ -239,7 +240,10 @@ module msm_fe_dispatch
   for (genvar x = 0; x < NUM_TIERS; x++) begin : g_tier
     assign tier_valid[x] = count_r[x] != '0;
     assign tier_pop[x]   = tier_valid[x] && (x == int'(TIER_ON) ? i_on_ready : i_off_ready);
+    assign count_push[x] = count_r[x] + CNT_W'(push_n[x]);
 
+    // the ready comes late from the tier, so it only selects between sums
+    // formed without it
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         wr_ptr_r[x]   <= '0;
@@ -249,10 +253,12 @@ module msm_fe_dispatch
         pop_seq_r[x]  <= '0;
       end else begin
         wr_ptr_r[x]   <= wr_ptr_r[x] + PTR_W'(push_n[x]);
-        rd_ptr_r[x]   <= rd_ptr_r[x] + PTR_W'(tier_pop[x]);
-        count_r[x]    <= count_r[x] + CNT_W'(push_n[x]) - CNT_W'(tier_pop[x]);
+        count_r[x]    <= tier_pop[x] ? count_push[x] - 1'b1 : count_push[x];
         push_seq_r[x] <= push_seq_r[x] + SEQ_W'(push_n[x]);
-        pop_seq_r[x]  <= pop_seq_r[x] + SEQ_W'(tier_pop[x]);
+        if (tier_pop[x]) begin
+          rd_ptr_r[x]  <= rd_ptr_r[x] + 1'b1;
+          pop_seq_r[x] <= pop_seq_r[x] + 1'b1;
+        end
       end
     end
 
