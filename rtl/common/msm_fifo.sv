@@ -29,7 +29,11 @@ module msm_fifo #(
     logic [PTR_W-1:0] wr_ptr_r;
     logic [PTR_W-1:0] rd_ptr_r;
     logic [CNT_W-1:0] count_r;
+    logic [CNT_W-1:0] count_inc;
+    logic [CNT_W-1:0] count_dec;
 
+    assign count_inc    = count_r + 1'b1;
+    assign count_dec    = count_r - 1'b1;
     assign o_push_ready = count_r != CNT_W'(DEPTH);
     assign o_pop_valid  = count_r != '0;
     assign o_pop_data   = mem_r[rd_ptr_r];
@@ -47,7 +51,11 @@ module msm_fifo #(
         if (pop) begin
           rd_ptr_r <= rd_ptr_r == PTR_W'(DEPTH - 1) ? '0 : rd_ptr_r + 1'b1;
         end
-        count_r <= count_r + CNT_W'(push) - CNT_W'(pop);
+        if (push && !pop) begin
+          count_r <= count_inc;
+        end else if (pop && !push) begin
+          count_r <= count_dec;
+        end
       end
     end
 
@@ -72,9 +80,19 @@ module msm_fifo #(
     logic [WIDTH-1:0] ram_rdata;
     logic             rd_issue;
     logic [      1:0] occ_after_pop;
+    logic [      1:0] fill_keep;
+    logic [      1:0] fill_pop;
+    logic [CNT_W-1:0] ram_count_inc;
+    logic [CNT_W-1:0] ram_count_dec;
 
+    // the pop ready comes late from the consumer, so it only selects between
+    // terms formed without it
+    assign fill_keep     = occ_r + 2'(rd_pend_r);
+    assign fill_pop      = fill_keep - 2'd1;
     assign occ_after_pop = occ_r - 2'(pop);
-    assign rd_issue      = ram_count_r != '0 && (occ_after_pop + 2'(rd_pend_r)) < 2'd2;
+    assign rd_issue      = ram_count_r != '0 && (pop ? fill_pop < 2'd2 : fill_keep < 2'd2);
+    assign ram_count_inc = ram_count_r + 1'b1;
+    assign ram_count_dec = ram_count_r - 1'b1;
     assign o_push_ready  = ram_count_r != CNT_W'(DEPTH);
     assign o_pop_valid   = occ_r != '0;
     assign o_pop_data    = head_r;
@@ -107,7 +125,11 @@ module msm_fifo #(
         if (rd_issue) begin
           rd_ptr_r <= rd_ptr_r == PTR_W'(DEPTH - 1) ? '0 : rd_ptr_r + 1'b1;
         end
-        ram_count_r <= ram_count_r + CNT_W'(push) - CNT_W'(rd_issue);
+        if (push && !rd_issue) begin
+          ram_count_r <= ram_count_inc;
+        end else if (rd_issue && !push) begin
+          ram_count_r <= ram_count_dec;
+        end
         rd_pend_r   <= rd_issue;
         occ_r       <= occ_after_pop + 2'(rd_pend_r);
       end
