@@ -297,11 +297,12 @@ module msm_onchip_load
         end
         if (beat_take) begin
           w_proc_left_r <= w_proc_left_r - 1'b1;
-          if (beat_beyond && !wr_bad_r) begin
-            wr_resp_r <= AXI_RESP_DECERR;
-          end
         end
-        if (rmw_pop && rmw_lost && wr_resp_r == AXI_RESP_OKAY) begin
+
+        // DECERR outranks SLVERR, also when both are raised in one cycle
+        if (beat_take && beat_beyond && !wr_bad_r) begin
+          wr_resp_r <= AXI_RESP_DECERR;
+        end else if (rmw_pop && rmw_lost && wr_resp_r == AXI_RESP_OKAY) begin
           wr_resp_r <= AXI_RESP_SLVERR;
         end
       end
@@ -409,6 +410,9 @@ module msm_onchip_load
   assign o_idle = !wr_active_r && !rd_active_r && r_inflight_r == '0 && r_count == '0;
 
 `ifndef SYNTHESIS
+  a_decerr_outranks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !aw_take && beat_take && beat_beyond && !wr_bad_r |=> s_axi_bresp == AXI_RESP_DECERR);
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid);

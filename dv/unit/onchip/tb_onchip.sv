@@ -305,6 +305,7 @@ module tb_onchip #(
   // load port, write side
   int wvalid_pct = 100;
   int bready_pct = 100;
+  int w_gap = 0;
 
   task automatic axi_write(input int line, input int beats, input logic [LINE_W-1:0] data[],
                            input logic [AXI_STRB_W-1:0] strb[], input logic [2:0] size,
@@ -328,6 +329,9 @@ module tb_onchip #(
     awvalid = 1'b0;
     for (int i = 0; i < beats; i++) begin
       @(negedge clk);
+      if (i > 0) begin
+        repeat (w_gap) @(negedge clk);
+      end
       while ($urandom_range(
           1, 100
       ) > wvalid_pct) begin
@@ -795,6 +799,34 @@ module tb_onchip #(
     end
   endtask
 
+  // sweep the W gap so that the beyond-tier beat meets the refused read-modify-write
+  // of the first beat in some cycle
+  task automatic test_decerr_over_lost_rmw();
+    logic [LINE_W-1:0] data[];
+    logic [AXI_STRB_W-1:0] strb[];
+    logic [1:0] resp;
+    int l;
+    $display("load: beyond-tier beat beside a refused partial write");
+    l = TIER_LINES - 1;
+    data = new[2];
+    strb = new[2];
+    for (int gap = 0; gap < 16; gap++) begin
+      restore(l);
+      settle(4);
+      inject(l, 0, 9, 44);
+      data[0] = rand_line();
+      data[1] = rand_line();
+      strb[0] = AXI_STRB_W'(1);
+      strb[1] = '1;
+      w_gap = gap;
+      axi_write(l, 2, data, strb, AXI_SIZE_64B, AXI_BURST_INCR, resp);
+      w_gap = 0;
+      check(resp == AXI_RESP_DECERR, $sformatf("write resp %0d with a W gap of %0d", resp, gap));
+    end
+    restore(l);
+    wait_idle();
+  endtask
+
   task automatic test_partial_on_uncorr();
     logic [CODE_LINE_W-1:0] injected;
     logic [CODE_LINE_W-1:0] after;
@@ -1004,6 +1036,7 @@ module tb_onchip #(
     test_stale_scrub_rmw();
     test_stale_scrub_queue();
     test_partial_on_uncorr();
+    test_decerr_over_lost_rmw();
     test_errors();
     test_mixed_traffic();
     wait_idle();
