@@ -361,6 +361,12 @@ output) and appends them in that order while there is room.
 Ordering and flow control
 =========================
 
+Reset is synchronous, so the flops behind a port's handshake outputs only
+clear at the first clock edge of reset. Each unit that drives a top-level
+port therefore gates every valid and ready output, and ``o_irq``, with
+``i_rst_n``, so that no transfer is offered or accepted in the first cycle of
+reset.
+
 .. list-table:: Credits and ordered resources
    :header-rows: 1
    :widths: 24 22 30 24

@@ -575,6 +575,10 @@ module msm_frontend
     m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
       m_axi_araddr
   ));
+  a_closed_in_reset :
+  assert property (@(posedge i_clk)
+    !i_rst_n |-> !o_job_ready && !m_axi_arvalid && !m_axi_rready && !o_pl_req_valid
+    && !o_off_valid && !o_on_valid && !o_close_valid && !o_jout_valid && !o_log_valid);
 `endif
 
 endmodule

@@ -97,6 +97,7 @@ module msm_onchip
   } tag_t;
 
   logic                         live_r;
+  logic                         live;
 
   // row slots
   logic                         lo_grant;
@@ -201,6 +202,9 @@ module msm_onchip
     end
   end
 
+  // live_r only clears at the first edge of reset, so reset itself closes the ports before that
+  assign live = live_r && i_rst_n;
+
   // row path
   msm_onchip_rows #(
       .NUM_BANKS(NUM_BANKS),
@@ -208,7 +212,7 @@ module msm_onchip
   ) u_rows (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_live       (live_r),
+      .i_live       (live),
       .i_row_valid  (i_row_valid),
       .o_row_ready  (o_row_ready),
       .i_row        (i_row),
@@ -240,7 +244,7 @@ module msm_onchip
   ) u_load (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_live       (live_r),
+      .i_live       (live),
       .s_axi_awid   (s_axi_awid),
       .s_axi_awaddr (s_axi_awaddr),
       .s_axi_awlen  (s_axi_awlen),
@@ -648,9 +652,11 @@ module msm_onchip
     && (!cancel_r || cancel_line_r == m_line));
   a_ready_in_reset :
   assert property (@(posedge i_clk)
-    !live_r |-> !o_row_ready && !s_axi_awready && !s_axi_wready && !s_axi_arready);
+    !i_rst_n || !live_r |-> !o_row_ready && !s_axi_awready && !s_axi_wready && !s_axi_arready);
   a_valid_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_rb_valid && !s_axi_bvalid && !s_axi_rvalid);
+  assert property (@(posedge i_clk) !i_rst_n |-> !s_axi_bvalid && !s_axi_rvalid);
+  a_rows_quiet_after_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_rb_valid);
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_check
     a_one_access :

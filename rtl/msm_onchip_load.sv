@@ -160,6 +160,7 @@ module msm_onchip_load
   logic                          r_push_ready;
   rbeat_load_t                   r_push_beat;
   rbeat_load_t                   r_head;
+  logic                          r_pop_valid;
 
   // write address
   assign s_axi_awready = i_live && !wr_active_r;
@@ -326,7 +327,8 @@ module msm_onchip_load
     end
   end
 
-  assign s_axi_bvalid  = bvalid_r;
+  // bvalid and rvalid are gated so that no response is offered in the first cycle of reset
+  assign s_axi_bvalid  = bvalid_r && i_rst_n;
   assign s_axi_bid     = wr_id_r;
   assign s_axi_bresp   = wr_resp_r;
 
@@ -396,12 +398,13 @@ module msm_onchip_load
       .i_push_valid(r_push),
       .o_push_ready(r_push_ready),
       .i_push_data (r_push_beat),
-      .o_pop_valid (s_axi_rvalid),
+      .o_pop_valid (r_pop_valid),
       .i_pop_ready (s_axi_rready),
       .o_pop_data  (r_head),
       .o_count     (r_count)
   );
 
+  assign s_axi_rvalid = r_pop_valid && i_rst_n;
   assign s_axi_rid = r_head.id;
   assign s_axi_rdata = r_head.data;
   assign s_axi_rresp = r_head.resp;

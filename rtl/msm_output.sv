@@ -140,6 +140,7 @@ module msm_output
 
   // stream skid
   logic                                  axis_in_ready;
+  logic                                  axis_valid;
   axis_t                                 axis_in;
   axis_t                                 axis_out;
   logic                                  axis_fire;
@@ -151,6 +152,7 @@ module msm_output
   w_t                                    w_in;
   w_t                                    w_out;
   logic                                  w_pop_valid;
+  logic                                  aw_pop_valid;
   logic                                  w_fire;
   logic       [              WREL_W-1:0] w_rel_r;
   logic       [              WREL_W-1:0] w_rel_add;
@@ -384,10 +386,13 @@ module msm_output
       .i_valid(vb_fire && stream_beat),
       .o_ready(axis_in_ready),
       .i_data (axis_in),
-      .o_valid(m_axis_tvalid),
+      .o_valid(axis_valid),
       .i_ready(m_axis_tready),
       .o_data (axis_out)
   );
+
+  // port valids and bready are gated so that nothing is offered or taken in the first cycle of reset
+  assign m_axis_tvalid = axis_valid && i_rst_n;
 
   assign m_axis_tdata = axis_out.data;
   assign m_axis_tkeep = axis_out.keep;
@@ -411,7 +416,7 @@ module msm_output
       .o_count     (w_count)
   );
 
-  assign m_axi_wvalid = w_pop_valid && w_rel_r != '0;
+  assign m_axi_wvalid = w_pop_valid && w_rel_r != '0 && i_rst_n;
   assign m_axi_wdata  = w_out.data;
   assign m_axi_wlast  = w_out.last;
   assign m_axi_wstrb  = '1;
@@ -434,12 +439,13 @@ module msm_output
       .i_push_valid(aw_push),
       .o_push_ready(aw_push_ready),
       .i_push_data (aw_in),
-      .o_pop_valid (m_axi_awvalid),
+      .o_pop_valid (aw_pop_valid),
       .i_pop_ready (m_axi_awready),
       .o_pop_data  (aw_out),
       .o_count     (aw_count)
   );
 
+  assign m_axi_awvalid = aw_pop_valid && i_rst_n;
   assign m_axi_awid    = HOST_WR_ID;
   assign m_axi_awaddr  = {aw_out.line, 6'b000000};
   assign m_axi_awlen   = 8'(aw_out.len);
@@ -475,7 +481,7 @@ module msm_output
     end
   end
 
-  assign m_axi_bready = bready_r;
+  assign m_axi_bready = bready_r && i_rst_n;
   assign b_fire       = m_axi_bvalid && bready_r;
   assign b_err        = m_axi_bresp != AXI_RESP_OKAY;
   assign bdone_push   = b_fire && trk_last;
@@ -563,8 +569,8 @@ module msm_output
     o_log.cause.out_resp = 1'b1;
   end
 
-  assign o_idle = !job_valid && asm_state_r == ASM_IDLE && !ret_valid && !m_axis_tvalid
-      && !w_pop_valid && !m_axi_awvalid && !trk_valid && !bdone_valid && stream_done_r == '0
+  assign o_idle = !job_valid && asm_state_r == ASM_IDLE && !ret_valid && !axis_valid
+      && !w_pop_valid && !aw_pop_valid && !trk_valid && !bdone_valid && stream_done_r == '0
       && !done_valid_r;
 
 `ifndef SYNTHESIS
@@ -607,7 +613,7 @@ module msm_output
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_valid |-> $past(ret_fire));
   a_closed_in_reset :
   assert property (@(posedge i_clk)
-    !i_rst_n |=> !m_axis_tvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
+    !i_rst_n |-> !m_axis_tvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
 
   c_stream_backpressure :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -76,6 +76,7 @@ module msm_rde_port
 
   logic                         ar_load;
   logic                         ar_ready;
+  logic                         ar_valid;
   ar_t                          ar_in;
   ar_t                          ar_out;
 
@@ -154,10 +155,13 @@ module msm_rde_port
       .i_valid(ar_load),
       .o_ready(ar_ready),
       .i_data (ar_in),
-      .o_valid(m_axi_arvalid),
+      .o_valid(ar_valid),
       .i_ready(m_axi_arready),
       .o_data (ar_out)
   );
+
+  // arvalid and rready are gated so that the port is closed from the first cycle of reset
+  assign m_axi_arvalid = ar_valid && i_rst_n;
 
   assign m_axi_arid    = TBL_ID_W'(ar_out.id);
   assign m_axi_araddr  = ar_out.addr;
@@ -180,7 +184,7 @@ module msm_rde_port
   );
 
   // read data capture
-  assign m_axi_rready = rready_r;
+  assign m_axi_rready = rready_r && i_rst_n;
   assign r_accept     = m_axi_rvalid && rready_r;
   assign r_id         = ID_W'(m_axi_rid);
 
@@ -281,7 +285,7 @@ module msm_rde_port
 
   // no request is taken while the free list fills, so no id can be out then
   assign ids_home = !init_done_r || free_count == FREE_CNT_W'(IDS);
-  assign o_idle = ids_home && !m_axi_arvalid && !r1_valid_r && !q_pop_valid && !out_valid_r;
+  assign o_idle = ids_home && !ar_valid && !r1_valid_r && !q_pop_valid && !out_valid_r;
 
 `ifndef SYNTHESIS
   localparam int RETURN_BOUND = 4;
@@ -351,6 +355,8 @@ module msm_rde_port
     o_beat_valid && !i_beat_ready |=> o_beat_valid && $stable(
       o_beat
   ));
+  a_closed_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !m_axi_arvalid && !m_axi_rready);
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r1_valid_r |-> q_push_ready);
   a_free_no_overflow :

@@ -238,10 +238,10 @@ module msm_regs
   logic                           sreg_wr;
   logic                           sreg_rd;
 
-  // write channel handshakes
-  assign s_axil_awready = awready_r;
-  assign s_axil_wready = wready_r;
-  assign s_axil_bvalid = bvalid_r;
+  // write channel handshakes, gated so that the port is closed from the first cycle of reset
+  assign s_axil_awready = awready_r && i_rst_n;
+  assign s_axil_wready = wready_r && i_rst_n;
+  assign s_axil_bvalid = bvalid_r && i_rst_n;
   assign s_axil_bresp = bresp_r;
   assign aw_fire = s_axil_awvalid && awready_r;
   assign w_fire = s_axil_wvalid && wready_r;
@@ -395,8 +395,8 @@ module msm_regs
   end
 
   // read channel handshakes
-  assign s_axil_arready = arready_r;
-  assign s_axil_rvalid  = rvalid_r;
+  assign s_axil_arready = arready_r && i_rst_n;
+  assign s_axil_rvalid  = rvalid_r && i_rst_n;
   assign s_axil_rresp   = rresp_r;
   assign s_axil_rdata   = rdata_r;
   assign ar_fire        = s_axil_arvalid && arready_r;
@@ -793,7 +793,7 @@ module msm_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(sreg_wr && sreg_rd));
   a_closed_in_reset :
   assert property (@(posedge i_clk)
-    !i_rst_n |=> !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
+    !i_rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
 `endif
 
 endmodule

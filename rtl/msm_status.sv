@@ -253,7 +253,8 @@ module msm_status
     end
   end
 
-  assign o_irq = irq_r;
+  // gated so that the interrupt drops in the first cycle of reset
+  assign o_irq = irq_r && i_rst_n;
 
   // register read and write response
   assign counter_hit = word_addr[9:6] == SREG_CYCLES[9:6];
@@ -334,6 +335,8 @@ module msm_status
     !peak_write && land_lines_r > land_peak_r |=> land_peak_r == $past(
       land_lines_r
   ));
+  a_irq_low_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_irq);
   a_irq_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == $past(
       |(irq_status_r & irq_enable_r)

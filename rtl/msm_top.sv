@@ -608,6 +608,16 @@ module msm_top
     end
   end
 
+  // every handshake output of every port and the interrupt, in the same cycle as reset
+  a_ports_closed_in_reset :
+  assert property (@(posedge i_clk)
+    !i_rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_bvalid && !s_axil_arready
+    && !s_axil_rvalid && !m_axi_host_arvalid && !m_axi_host_rready && !m_axi_host_awvalid
+    && !m_axi_host_wvalid && !m_axi_host_bready && !m_axi_tbl0_arvalid && !m_axi_tbl0_rready
+    && !m_axi_tbl1_arvalid && !m_axi_tbl1_rready && !s_axi_load_awready && !s_axi_load_wready
+    && !s_axi_load_bvalid && !s_axi_load_arready && !s_axi_load_rvalid && !m_axis_out_tvalid
+    && !o_irq);
+
   // a lookup in the other map copy while bags of the previous job are still in the merger
   c_swap_draining :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
