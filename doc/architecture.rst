@@ -112,7 +112,11 @@ back for at most one cycle per list beat.
 The host manager keeps four in-order read streams, one ID each (table list,
 offsets, indices, weights). A stream issues a read only when its buffer has
 room for the whole response, so ``rready`` stays high and one stream can
-never block another. Each bag's indices, and its weights in
+never block another. The port's inputs are registered before they reach
+logic: AR leaves through a skid buffer, so ``arready`` goes no further than
+its flops, and each R beat is held one cycle before it is written into its
+stream buffer. That stage needs no flow control, because the space was
+reserved when the read was granted. Each bag's indices, and its weights in
 weighted-sum mode, come as one or two bursts (two when the bag crosses a
 4 KB page).
 

@@ -57,11 +57,21 @@ module msm_fe_fetch
     endcase
   endfunction
 
-  logic                   ar_valid_r;
-  logic [  HOST_ID_W-1:0] ar_id_r;
-  logic [     ADDR_W-1:0] ar_addr_r;
-  logic [            7:0] ar_len_r;
+  typedef struct packed {
+    logic [HOST_ID_W-1:0] id;
+    logic [ADDR_W-1:0]    addr;
+    logic [7:0]           len;
+  } ar_t;
+
+  logic                   found;
+  logic                   ar_ready;
+  ar_t                    ar_in;
+  ar_t                    ar_out;
   logic                   rready_r;
+  logic                   r1_valid_r;
+  logic [  HOST_ID_W-1:0] r1_id_r;
+  logic                   r1_err_r;
+  logic [     LINE_W-1:0] r1_data_r;
   logic [   STREAM_W-1:0] rr_r;
   logic [     FREE_W-1:0] free_r     [NUM_STREAMS];
 
@@ -83,7 +93,6 @@ module msm_fe_fetch
 
   // round-robin grant
   always_comb begin
-    logic found;
     grant    = '0;
     grant_id = '0;
     found    = 1'b0;
@@ -96,7 +105,7 @@ module msm_fe_fetch
         grant_id = s;
       end
     end
-    ar_load = (!ar_valid_r || m_axi_arready) && found;
+    ar_load = ar_ready && found;
     if (!ar_load) begin
       grant = '0;
     end
@@ -108,38 +117,60 @@ module msm_fe_fetch
     end
   end
 
-  // address channel
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ar_valid_r <= 1'b0;
-      rr_r       <= '0;
+      rr_r <= '0;
+    end else if (ar_load) begin
+      rr_r <= grant_id + 1'b1;
+    end
+  end
+
+  // address channel, a skid keeps arready off the arbiter and the stream clients
+  assign ar_in.id   = HOST_ID_W'(grant_id);
+  assign ar_in.addr = {i_req_addr[grant_id][ADDR_W-1:6], 6'd0};
+  assign ar_in.len  = 8'(i_req_beats[grant_id] - 1'b1);
+
+  msm_skid #(
+      .WIDTH($bits(ar_t))
+  ) u_ar_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(found),
+      .o_ready(ar_ready),
+      .i_data (ar_in),
+      .o_valid(m_axi_arvalid),
+      .i_ready(m_axi_arready),
+      .o_data (ar_out)
+  );
+
+  assign m_axi_arid    = ar_out.id;
+  assign m_axi_araddr  = ar_out.addr;
+  assign m_axi_arlen   = ar_out.len;
+  assign m_axi_arsize  = AXI_SIZE_64B;
+  assign m_axi_arburst = AXI_BURST_INCR;
+
+  // read data, registered once before the buffer macros. rready stays high after
+  // reset and every beat has buffer space reserved when its address was granted,
+  // so the stage needs no flow control.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       rready_r   <= 1'b0;
+      r1_valid_r <= 1'b0;
     end else begin
-      rready_r <= 1'b1;
-      if (ar_load) begin
-        ar_valid_r <= 1'b1;
-        rr_r       <= grant_id + 1'b1;
-      end else if (m_axi_arready) begin
-        ar_valid_r <= 1'b0;
-      end
+      rready_r   <= 1'b1;
+      r1_valid_r <= rready_r && m_axi_rvalid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (ar_load) begin
-      ar_id_r   <= HOST_ID_W'(grant_id);
-      ar_addr_r <= {i_req_addr[grant_id][ADDR_W-1:6], 6'd0};
-      ar_len_r  <= 8'(i_req_beats[grant_id] - 1'b1);
+    if (rready_r && m_axi_rvalid) begin
+      r1_id_r   <= m_axi_rid;
+      r1_err_r  <= m_axi_rresp != AXI_RESP_OKAY;
+      r1_data_r <= m_axi_rdata;
     end
   end
 
-  assign m_axi_arvalid = ar_valid_r;
-  assign m_axi_arid    = ar_id_r;
-  assign m_axi_araddr  = ar_addr_r;
-  assign m_axi_arlen   = ar_len_r;
-  assign m_axi_arsize  = AXI_SIZE_64B;
-  assign m_axi_arburst = AXI_BURST_INCR;
-  assign m_axi_rready  = rready_r;
+  assign m_axi_rready = rready_r;
 
   // stream buffers
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
@@ -151,7 +182,7 @@ module msm_fe_fetch
     logic [$clog2(DEPTH+3):0] count;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign push[s] = rready_r && m_axi_rvalid && m_axi_rid == HOST_ID_W'(s);
+    assign push[s] = r1_valid_r && r1_id_r == HOST_ID_W'(s);
     assign pop[s]  = o_beat_valid[s] && i_beat_ready[s];
 
     msm_fifo #(
@@ -162,7 +193,7 @@ module msm_fe_fetch
         .i_rst_n     (i_rst_n),
         .i_push_valid(push[s]),
         .o_push_ready(push_ready[s]),
-        .i_push_data ({m_axi_rresp != AXI_RESP_OKAY, m_axi_rdata}),
+        .i_push_data ({r1_err_r, r1_data_r}),
         .o_pop_valid (o_beat_valid[s]),
         .i_pop_ready (i_beat_ready[s]),
         .o_pop_data  (pop_data),
@@ -190,11 +221,11 @@ module msm_fe_fetch
     assert property (@(posedge i_clk) disable iff (!i_rst_n) free_r[s] <= FREE_W'(DEPTH));
     a_promised :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      FREE_W'(count) + free_r[s] <= FREE_W'(DEPTH));
+      FREE_W'(count) + FREE_W'(push[s]) + free_r[s] <= FREE_W'(DEPTH));
 `endif
   end
 
-  assign o_idle = !ar_valid_r && (&full_free);
+  assign o_idle = !m_axi_arvalid && !r1_valid_r && (&full_free);
 
 `ifndef SYNTHESIS
   logic [12:0] ar_end;
@@ -209,6 +240,9 @@ module msm_fe_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) m_axi_arvalid |-> ar_end <= 13'd4096);
   a_ar_len :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) m_axi_arvalid |-> m_axi_arlen < 8'd64);
+  a_r_stage_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    r1_valid_r |-> push_ready[r1_id_r[STREAM_W-1:0]]);
   a_rid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     m_axi_rvalid |-> m_axi_rid < HOST_ID_W'(NUM_STREAMS));
