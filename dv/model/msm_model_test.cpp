@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cmath>
 #include <optional>
 #include <cstdio>
@@ -592,6 +593,44 @@ void test_register_model() {
 }
 
 
+// an owned window that wraps past entry 63: entries below RING_CONS mod 64
+// are owned, and a copy named only there is in use
+void test_register_ring_wrap() {
+  for (uint32_t consumer : {60u, 124u}) {
+    msm::ReferenceModel model;
+    msm::RegisterModel regs(model);
+    while (regs.producer() != consumer) {
+      const uint32_t next = std::min(regs.producer() + 32, consumer);
+      CHECK_EQ(regs.write(msm::reg::kRingProd, next, 0xF), msm::reg::kOkay);
+      while (regs.consumer() != next) regs.complete_job();
+    }
+    msm::JobDesc job;
+    for (unsigned k = 0; k < 8; ++k) {
+      job.copy = k < 4 ? 0 : 1;
+      const unsigned entry = (consumer + k) & 63;
+      const auto words = msm::encode_job(job);
+      for (unsigned w = 0; w < 16; ++w) {
+        CHECK_EQ(regs.write(msm::reg::kRing + 64 * entry + 4 * w, words[w], 0xF), msm::reg::kOkay);
+      }
+    }
+    CHECK_EQ(regs.write(msm::reg::kRingProd, (consumer + 8) & 0x7F, 0xF), msm::reg::kOkay);
+    CHECK_EQ(regs.write(msm::reg::kRing + 64 * 1, 5, 0xF), msm::reg::kSlvErr);
+    CHECK_EQ(regs.write(msm::reg::kRing + 64 * 3 + 60, 5, 0xF), msm::reg::kSlvErr);
+    CHECK_EQ(regs.write(msm::reg::kRing + 64 * 61, 5, 0xF), msm::reg::kSlvErr);
+    CHECK_EQ(regs.write(msm::reg::kRing + 64 * 4, 5, 0xF), msm::reg::kOkay);
+    CHECK_EQ(regs.write(msm::reg::kRing + 64 * 59 + 60, 5, 0xF), msm::reg::kOkay);
+    CHECK_EQ(regs.write(msm::reg::kMapMeta, (16 << 5) | 1, 0xF), msm::reg::kOkay);
+    CHECK_EQ(regs.write(msm::reg::kMapCmd, 6 | (1u << 8) | msm::reg::kMapCmdWrite, 0xF), msm::reg::kSlvErr);
+    CHECK_EQ(model.map(1, 6).dim, 0u);
+    // the four jobs of copy 0 complete: copy 0 and entries 60 to 63 are free
+    for (unsigned k = 0; k < 4; ++k) regs.complete_job();
+    CHECK_EQ(regs.write(msm::reg::kRing + 64 * 61, 5, 0xF), msm::reg::kOkay);
+    CHECK_EQ(regs.write(msm::reg::kRing + 64 * 1, 5, 0xF), msm::reg::kSlvErr);
+    CHECK_EQ(regs.write(msm::reg::kMapCmd, 6 | msm::reg::kMapCmdWrite, 0xF), msm::reg::kOkay);
+    CHECK_EQ(regs.write(msm::reg::kMapCmd, 6 | (1u << 8) | msm::reg::kMapCmdWrite, 0xF), msm::reg::kSlvErr);
+  }
+}
+
 // the register header software uses must agree with the offsets and fields
 // taken from the interface specification
 void test_register_header() {
@@ -677,6 +716,7 @@ int main() {
   run("ecc_poisons_readers", test_ecc_poisons_readers);
   run("spec_encoding", test_spec_encoding);
   run("register_model", test_register_model);
+  run("register_ring_wrap", test_register_ring_wrap);
   run("register_header", test_register_header);
   run("paper_walk_through", test_paper_walk_through);
   run("update_cases", test_update_cases);
