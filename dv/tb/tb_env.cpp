@@ -836,12 +836,26 @@ Env::~Env() {
 
 void Env::check_reset_outputs() {
   Vmsm_top& t = *top_;
-  const bool any = t.s_axil_awready || t.s_axil_wready || t.s_axil_bvalid || t.s_axil_arready || t.s_axil_rvalid ||
-                   t.m_axi_host_arvalid || t.m_axi_host_rready || t.m_axi_host_awvalid || t.m_axi_host_wvalid ||
-                   t.m_axi_host_bready || t.m_axi_tbl0_arvalid || t.m_axi_tbl0_rready || t.m_axi_tbl1_arvalid ||
-                   t.m_axi_tbl1_rready || t.s_axi_load_awready || t.s_axi_load_wready || t.s_axi_load_bvalid ||
-                   t.s_axi_load_arready || t.s_axi_load_rvalid || t.m_axis_out_tvalid || t.o_irq;
-  if (any) error("reset: a valid, ready or irq output is high while reset is asserted");
+  const std::pair<const char*, bool> outputs[] = {
+      {"s_axil_awready", t.s_axil_awready},         {"s_axil_wready", t.s_axil_wready},
+      {"s_axil_bvalid", t.s_axil_bvalid},           {"s_axil_arready", t.s_axil_arready},
+      {"s_axil_rvalid", t.s_axil_rvalid},           {"m_axi_host_arvalid", t.m_axi_host_arvalid},
+      {"m_axi_host_rready", t.m_axi_host_rready},   {"m_axi_host_awvalid", t.m_axi_host_awvalid},
+      {"m_axi_host_wvalid", t.m_axi_host_wvalid},   {"m_axi_host_bready", t.m_axi_host_bready},
+      {"m_axi_tbl0_arvalid", t.m_axi_tbl0_arvalid}, {"m_axi_tbl0_rready", t.m_axi_tbl0_rready},
+      {"m_axi_tbl1_arvalid", t.m_axi_tbl1_arvalid}, {"m_axi_tbl1_rready", t.m_axi_tbl1_rready},
+      {"s_axi_load_awready", t.s_axi_load_awready}, {"s_axi_load_wready", t.s_axi_load_wready},
+      {"s_axi_load_bvalid", t.s_axi_load_bvalid},   {"s_axi_load_arready", t.s_axi_load_arready},
+      {"s_axi_load_rvalid", t.s_axi_load_rvalid},   {"m_axis_out_tvalid", t.m_axis_out_tvalid},
+      {"o_irq", t.o_irq},
+  };
+  std::string high;
+  for (const auto& [name, value] : outputs) {
+    if (value) high += std::string(high.empty() ? "" : ", ") + name;
+  }
+  if (!high.empty()) {
+    error("reset: high in reset cycle " + std::to_string(reset_cycles_) + " with i_rst_n low: " + high);
+  }
 }
 
 void Env::cycle() {
@@ -861,8 +875,9 @@ void Env::cycle() {
   t.i_clk = 0;
   t.eval();
   if (in_reset) {
-    // synchronous reset: outputs are defined from the first edge in reset
-    if (reset_cycles_ > 0) check_reset_outputs();
+    // the peers sample the outputs at the next edge, so they must be low from
+    // the cycle in which i_rst_n falls, before any edge has seen it
+    check_reset_outputs();
     ++reset_cycles_;
   } else {
     host.sample(t);
