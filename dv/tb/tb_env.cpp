@@ -871,9 +871,11 @@ void Env::cycle() {
   axil.drive(t);
   load.drive(t);
   sink.drive(t);
+  if (extra_inputs) extra_inputs(t);
   t.i_rst_n = in_reset ? 0 : 1;
   t.i_clk = 0;
   t.eval();
+  if (extra_outputs) extra_outputs(t);
   if (in_reset) {
     // the peers sample the outputs at the next edge, so they must be low from
     // the cycle in which i_rst_n falls, before any edge has seen it

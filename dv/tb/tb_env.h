@@ -418,6 +418,10 @@ class Env {
   uint32_t tier_lines;
   bool in_reset = false;
   uint64_t watchdog = 3000000;
+  // a test's own stimulus, applied over the port drivers' inputs every cycle,
+  // and its view of the outputs as the peers sample them before the edge
+  std::function<void(Vmsm_top&)> extra_inputs;
+  std::function<void(Vmsm_top&)> extra_outputs;
 
   // counter base values since the last reset
   uint64_t expected_errors = 0;
