@@ -324,6 +324,7 @@ void TableMemory::sample() {
     burst.address = *pins_.araddr;
     burst.beats = *pins_.arlen + 1u;
     burst.order = order_++;
+    burst.accept_cycle = env_.now();
     uint64_t ready = env_.now() + (traffic.table_fixed_latency
                                        ? traffic.table_fixed_cycles
                                        : random.range(traffic.table_latency_min, traffic.table_latency_max));
@@ -352,6 +353,7 @@ void TableMemory::sample() {
     ++burst.sent;
     ++beats;
     if (burst.sent == burst.beats) {
+      latency_max = std::max(latency_max, env_.now() - burst.accept_cycle);
       ids_.erase(burst.id);
       reads_.erase(reads_.begin() + static_cast<long>(*presenting_));
     }

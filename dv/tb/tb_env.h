@@ -116,6 +116,7 @@ struct ReadBurst {
   uint32_t sent = 0;
   uint64_t ready_cycle = 0;
   uint64_t order = 0;
+  uint64_t accept_cycle = 0;
 };
 
 // host memory behind m_axi_host: job tables, CSR arrays, output regions
@@ -193,6 +194,8 @@ class TableMemory {
   uint64_t beats = 0;
   uint64_t bursts = 0;
   uint32_t peak_outstanding = 0;
+  // cycles from AR to RLAST, the longest since the model was built
+  uint64_t latency_max = 0;
 
  private:
   Env& env_;

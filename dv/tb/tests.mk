@@ -17,7 +17,7 @@ DV_REDUCED_PARAMS := -GNUM_BANKS=2 -GLANDING_BYTES=16384
 DV_REDUCED_DEFINES := -DTB_NUM_BANKS=2 -DTB_LANDING_BYTES=16384
 DV_REDUCED_TESTS := registers random_mix random_errors duplicate_rows row_errors back_to_back memory_mode \
 	address_errors load_port load_bursts ecc_corrected ecc_uncorrectable ecc_mixed_line ecc_scrub_write random_ecc \
-	ring_wrap_ownership reset_ports_quiet
+	ring_wrap_ownership reset_ports_quiet sched_window
 DV_REDUCED_SEEDS ?= 2 3 4 5
 
 # tests whose pooled vectors are also checked against float64 sums
@@ -28,7 +28,8 @@ DV_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -ffp-contract=off
 DV_MODEL_SRC := $(addprefix $(DV_DIR)/model/,msm_fp.cpp msm_memory.cpp msm_model.cpp msm_regs_model.cpp \
 	msm_sched_model.cpp msm_spec.cpp)
 DV_TB_SRC := $(addprefix $(DV_DIR)/tb/,tb_main.cpp tb_env.cpp tb_workload.cpp tb_scenario.cpp tb_backdoor.cpp \
-	tb_tests.cpp tb_tests_jobs.cpp tb_tests_ecc.cpp tb_tests_cover.cpp tb_tests_review.cpp tb_tests_access.cpp)
+	tb_tests.cpp tb_tests_jobs.cpp tb_tests_ecc.cpp tb_tests_cover.cpp tb_tests_review.cpp tb_tests_access.cpp \
+	tb_tests_sched.cpp)
 DV_HEADERS := $(wildcard $(DV_DIR)/model/*.h $(DV_DIR)/tb/*.h)
 
 DV_VERILATOR_FLAGS := --cc --exe --build --assert -Wno-fatal --x-assign unique --x-initial unique \
