@@ -418,10 +418,10 @@ the table records. A survivor needs a killing test, an equivalence proof
      -
    * - ``m31`` to ``m61`` (30 rows)
      - 27
+     - 1
      - 0
-     - 0
-     - 3
-     - ``m51``, ``m58``, ``m59``
+     - 2
+     - ``m51``, ``m59``
    * - ``p01`` to ``p04``
      - 4
      - 0
@@ -430,8 +430,8 @@ the table records. A survivor needs a killing test, an equivalence proof
      -
 
 ``m22`` and ``m36`` left the table because their lines are gone. ``m04``,
-``m12`` and ``m13`` are proved equivalent by ``make mutants-eqy`` and stay
-out of CI, because ``m13``'s proof takes about 15 minutes:
+``m12``, ``m13`` and ``m58`` are proved equivalent by ``make mutants-eqy``
+and stay out of CI, because ``m13``'s proof takes about 15 minutes:
 
 - ``m04`` changes the sign bit of a sequence compare in the front end's
   dispatch to the bit below it. The two differ only when a bag's rows lag by
@@ -445,15 +445,39 @@ out of CI, because ``m13``'s proof takes about 15 minutes:
 - ``m12`` changes the reset value of the register port's read data, seen only
   while ``rvalid`` is low. Its proof (``m12.eqy``, about 100 s) compares the
   read data while ``rvalid`` is high.
+- ``m58`` narrows the cast of the read engine's latency probe count to
+  ``LAT_W`` bits. The count has no bit above them, so both copies elaborate
+  to the same logic. Its proof (``m58.eqy``, about 3 minutes) keeps every
+  signal's bits in one partition.
 
 ``m14`` and ``m26`` are waived with the reasons in
 ``dv/mutants/waivers.tsv``. The open rows are out of CI:
 
-- ``m51`` changes which path the merger favours at its first conflict after
-  reset. ``m58`` and ``m59`` change the smoothing of the read engine's latency
-  estimate. None of them changes a result, an order or a specified figure,
-  and the performance runs still meet their targets with each of them.
+- ``m51`` starts the merger's path priority on the off-chip side, so at the
+  first cycle after reset in which both reducers offer a partial, the
+  off-chip one is written first. Both partials still reach the bag's slot,
+  ``on + off`` is the same in either order, and only the cycles in which
+  partials are written move, at that conflict and at later ones. The
+  specification fixes no cycle timing or counter value that such a shift
+  could change.
+- ``m59`` never marks the read engine's latency estimate as known. At a fixed
+  table-port latency it gives the same figures as the design, ``LAND_PEAK``
+  in ``sched_window`` included. With a varying latency its estimate, and
+  with it the issue window, differs from the design's, and the occupancy
+  and waits move in either direction. The
+  specification bounds the estimate only by the latencies seen, which
+  ``sched_window`` checks, and states no averaging that a test could hold
+  it to.
+
+Neither row can change anything the specification states, but both waivers
+are taken, so the two rows stay open and out of CI. ``sched_window`` bounds
+``LAND_PEAK`` from ``SCHED_MARGIN`` and the longest AR-to-RLAST time that
+the table memories saw, at a fixed latency with merging off, and checks that
+the same job in full-credit mode exceeds the bound. The latency is 64 cycles
+at full size and 16 at the reduced size, whose 64 landing slots would
+otherwise hold the one-line rows below the bound.
 
 The results of the rows marked for CI, and the tests that killed them, come
-from a ``make ci`` run on the current RTL. ``m51``, ``m58`` and ``m59`` were
-run through every top-level test, the performance runs included.
+from a ``make ci`` run on the current RTL. ``m51`` and ``m59`` were run
+through every top-level test, the performance runs included, and ``m59``
+again through ``sched_window``.
