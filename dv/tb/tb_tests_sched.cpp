@@ -23,9 +23,9 @@ constexpr uint32_t kWindowBagRows = 4;
 constexpr uint32_t kWindowBatch = 120;
 constexpr uint32_t kWindowTableRows = 1u << 16;
 
-// one job of one-line rows, every bag exactly kWindowBagRows rows, so that
-// each table's next interval is the same in every sample and the walk's
-// prediction is exact; returns LAND_PEAK over a window in mid-job
+// one job of one-line rows with exactly kWindowBagRows rows in every bag, so
+// each table's next interval repeats and the walk's prediction is exact.
+// Returns LAND_PEAK over a window in mid-job.
 uint32_t window_peak(Env& env, Bench& bench, const std::vector<TableUse>& uses, uint32_t tag) {
   Bags bags(kWindowBatch);
   for (auto& sample : bags) {
@@ -45,14 +45,14 @@ uint32_t window_peak(Env& env, Bench& bench, const std::vector<TableUse>& uses, 
   return peak;
 }
 
-// The issue window is min(P + SCHED_MARGIN, landing lines). P sums the lines
+// the issue window is min(P + SCHED_MARGIN, landing lines). P sums the lines
 // of upcoming bags that start within the horizon, two lines per cycle over
 // the read engine's latency estimate, so it exceeds the horizon by at most
 // one bag. The estimate averages AR-to-RLAST times and cannot exceed the
 // longest one the table memories saw. One more bag and one row of slack cover
 // the bag being issued when the walk ran and a check made before issue.
-// The same job in full-credit mode must pass the bound, or the check of the
-// default mode would hold whatever the prediction.
+// The same job in full-credit mode must exceed the bound, or the check of
+// the default mode would hold whatever the prediction.
 void test_sched_window(Env& env) {
   env.traffic.table_fixed_latency = true;
   env.traffic.table_fixed_cycles = kWindowLatency;
