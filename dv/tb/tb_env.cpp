@@ -1501,7 +1501,26 @@ void Env::close_dump() {
 
 void Env::check_idle() {
   const uint32_t status = read(msm::reg::kStatus);
-  if (!(status & msm::reg::kStatusIdle)) error("STATUS.idle is 0 after every job completed");
+  if (!(status & msm::reg::kStatusIdle)) {
+    error("STATUS.idle is 0 after every job completed (outstanding: host " + std::to_string(host.outstanding()) +
+          ", table ports " + std::to_string(table0.outstanding()) + " and " + std::to_string(table1.outstanding()) +
+          ", stream vectors " + std::to_string(sink.pending()) + ")");
+    // whether it recovers, and the landing lines still in use meanwhile
+    const uint64_t seen = now();
+    std::string profile;
+    uint32_t later = 0;
+    uint32_t occupancy = read(msm::reg::kLandOcc);
+    uint64_t sampled = now();
+    while (!(later & msm::reg::kStatusIdle) && now() - seen < 20000) {
+      later = read(msm::reg::kStatus);
+      const uint32_t next = read(msm::reg::kLandOcc);
+      profile += " " + std::to_string((next - occupancy) / std::max<uint64_t>(1, now() - sampled));
+      occupancy = next;
+      sampled = now();
+    }
+    reporter.note("STATUS " + std::to_string(later) + " after " + std::to_string(now() - seen) +
+                  " more cycles; landing lines in use meanwhile:" + profile);
+  }
 }
 
 }  // namespace tb
