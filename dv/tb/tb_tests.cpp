@@ -792,6 +792,41 @@ void test_shared_storage_row_error(Env& env) {
   bench.run(0x620, {TableUse{62}, TableUse{63}}, bags);
 }
 
+// off-chip rows drawn from small tables, so that many rows join reads in
+// flight from far back, with memory latency up to 1,200 cycles; STATUS.idle
+// is read as soon as RING_CONS shows the last job complete
+void test_idle_after_merges(Env& env) {
+  env.traffic.table_latency_min = 1;
+  env.traffic.table_latency_max = 1200;
+  Bench bench(env);
+  if (!env.has_setting("merge_window")) env.write_checked(msm::reg::kMergeWindow, 2047);
+  const uint32_t dims[] = {128, 200, 17};
+  std::vector<TableUse> uses;
+  for (uint32_t t = 0; t < 3; ++t) {
+    bench.place(64 + t, dims[t], {{24, Tier::kOffChip}});
+    uses.push_back(TableUse{64 + t});
+  }
+  for (uint32_t j = 0; j < 3; ++j) {
+    Bags bags(8);
+    for (auto& sample : bags) {
+      for (uint32_t t = 0; t < 3; ++t) sample.push_back(bench.work.random_bag(env.random().range(0, 40), 24));
+    }
+    env.submit(bench.job(0x640 + j, uses, bags));
+  }
+  const uint32_t last = (env.registers.consumer() + 3) & 0x7F;
+  env.wait_until([&] { return (env.read(msm::reg::kRingCons) & 0x7F) == last; }, 300000, "job completion");
+  if (!(env.read(msm::reg::kStatus) & msm::reg::kStatusIdle)) {
+    const uint64_t seen = env.now();
+    while (!(env.read(msm::reg::kStatus) & msm::reg::kStatusIdle) && env.now() - seen < 20000) {
+    }
+    env.error("STATUS.idle is 0 with every job complete and nothing outstanding (outstanding: table ports " +
+              std::to_string(env.table0.outstanding() + env.table1.outstanding()) + ", host " +
+              std::to_string(env.host.outstanding()) + "); it rose " + std::to_string(env.now() - seen) +
+              " cycles later");
+  }
+  finish(env);
+}
+
 void test_same_row_1024(Env& env) {
   Bench bench(env);
   bench.place_mixed(70, 128, 2, 4);
@@ -1560,6 +1595,7 @@ const std::vector<TestCase>& test_cases() {
       {"output_write_error", test_output_write_error, 400000},
       {"shared_storage", test_shared_storage, 400000},
       {"shared_storage_row_error", test_shared_storage_row_error, 400000},
+      {"idle_after_merges", test_idle_after_merges, 600000},
       {"same_row_1024", test_same_row_1024, 400000},
       {"load_port", test_load_port, 400000},
       {"load_bursts", test_load_bursts, 600000},
