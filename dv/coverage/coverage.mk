@@ -22,9 +22,10 @@ COV_LANDING  := $(foreach size,$(LANDING_SIZES),$(COV_BUILD)/landing/$(size)/Vtb
 COV_ONCHIP   := $(COV_BUILD)/onchip/nb4/Vtb_onchip $(COV_BUILD)/onchip/nb2/Vtb_onchip
 COV_SCHED    := $(COV_BUILD)/sched/16384/Vtb_sched $(COV_BUILD)/sched/65536/Vtb_sched
 COV_RDE      := $(COV_BUILD)/rde/Vtb_rde
+COV_REGS     := $(COV_BUILD)/regs/Vtb_regs
 COV_FPU      := $(COV_BUILD)/fpu/obj/Vfpu_tb_top
 COV_FPU_VEC  := $(COV_BUILD)/fpu/vectors_s$(FPU_SEED)_r$(FPU_RANDOM).txt
-COV_BINS     := $(COV_TB) $(COV_LANDING) $(COV_ONCHIP) $(COV_SCHED) $(COV_RDE) $(COV_FPU) $(COV_FPU_VEC)
+COV_BINS     := $(COV_TB) $(COV_LANDING) $(COV_ONCHIP) $(COV_SCHED) $(COV_RDE) $(COV_REGS) $(COV_FPU) $(COV_FPU_VEC)
 
 .PHONY: coverage cov-build cov-build-units cov-run cov-report
 
@@ -69,6 +70,11 @@ $(COV_RDE): $(RDE_RTL) $(RDE_DIR)/tb_rde.sv
 	verilator $(RDE_VFLAGS) $(COV_VFLAGS) -Mdir $(COV_BUILD)/rde -o Vtb_rde $(RDE_RTL) $(RDE_DIR)/tb_rde.sv \
 		> $(COV_BUILD)/rde/build.log 2>&1 || { tail -20 $(COV_BUILD)/rde/build.log; exit 1; }
 
+$(COV_REGS): $(REGS_RTL) $(REGS_DIR)/tb_regs.sv
+	@mkdir -p $(COV_BUILD)/regs
+	verilator $(REGS_VFLAGS) $(COV_VFLAGS) -Mdir $(COV_BUILD)/regs -o Vtb_regs $(REGS_RTL) $(REGS_DIR)/tb_regs.sv \
+		> $(COV_BUILD)/regs/build.log 2>&1 || { tail -20 $(COV_BUILD)/regs/build.log; exit 1; }
+
 $(COV_FPU): $(FPU_RTL) $(FPU_DIR)/fpu_tb.cpp
 	@mkdir -p $(COV_BUILD)/fpu
 	verilator --cc --exe --build -j 1 --assert --x-assign unique --x-initial unique $(COV_VFLAGS) \
@@ -98,6 +104,8 @@ $(COV_BUILD)/runs.txt: $(COV_BINS)
 	   done; done; \
 	   for seed in $(RDE_SEEDS); do \
 	     echo "rde.$$seed $(COV_RDE) +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2"; done; \
+	   for seed in $(REGS_SEEDS); do \
+	     echo "regs.$$seed $(COV_REGS) +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2"; done; \
 	   echo "fpu.plain.$(FPU_SEED) $(COV_FPU) $(COV_FPU_VEC) +verilator+rand+reset+2 +verilator+seed+$(FPU_SEED)"; \
 	   echo "fpu.stall.$(FPU_SEED) $(COV_FPU) $(COV_FPU_VEC) --stall --seed $(FPU_SEED) +verilator+rand+reset+2 +verilator+seed+$(FPU_SEED)"; \
 	 } > $@
