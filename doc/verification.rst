@@ -40,6 +40,8 @@ because it makes the instrumented top-level model several times larger.
      - 16 KB and 64 KB landing buffer, seeds 1 to 3
    * - read engine port
      - 64 KB landing buffer, seeds 1 and 2
+   * - register block
+     - register port alone, seeds 1 to 3
    * - FP32 lanes
      - SoftFloat vectors, with and without stalls
 
@@ -82,11 +84,11 @@ Results
      - Make target
    * - lines of ``rtl/``, top level at reduced size and unit testbenches
      - 90%
-     - 100.0% (3,037 of 3,037)
+     - 100.0% (3,056 of 3,056)
      - ``make coverage``
    * - branches of ``rtl/``, same runs
      - 90%
-     - 100.0% (1,221 of 1,221)
+     - 100.0% (1,238 of 1,238)
      - ``make coverage``
    * - cover properties reached
      - all
