@@ -776,7 +776,8 @@ void test_shared_storage(Env& env) {
 
 // two tables on the same off-chip lines, the longer row first in every
 // sample, and an error response on a line that only the longer row covers;
-// the shorter row joins the longer read when merging is on
+// the shorter row never joins the longer read, so only the longer row's bags
+// are poisoned
 void test_shared_storage_row_error(Env& env) {
   Bench bench(env);
   const msm::MapEntry longer = bench.place(62, 128, {{16, Tier::kOffChip}});
