@@ -161,7 +161,8 @@ their make target. Runs marked planned do not exist yet.
        never fetched.
      - high
      - The slot keeps its line count, and a row joins it only when it needs
-       no more lines than the slot holds.
+       no more lines than the slot holds. Row 21 narrows this to exactly
+       the slot's line count.
      - Top-level ``shared_storage``; ``test-landing`` with one address at
        different line counts.
    * - 13

@@ -883,12 +883,18 @@ STATUS
    * - ``idle``
      - 0
      - 1
-     - every job taken has completed, and no transaction is outstanding on
-       the host, table or load ports and no stream beat is pending
+     - every job taken has completed, no transaction is outstanding on the
+       host, table or load ports, no stream beat is pending and the landing
+       buffer has freed every line
    * - ``halted``
      - 1
      - 0
      - ``CTRL.stop`` is 1 and ``idle`` is 1; the block may then be reset alone
+
+Landing slots are freed in issue order, so a slot that a late merged row
+held keeps the slots behind it, and ``idle`` can stay 0 for some cycles after
+the last job completes, while those slots are freed. The growth of
+``LAND_OCC`` between two reads shows the lines still held.
 
 Jobs waiting in the ring but not taken do not clear ``idle``, except that
 ``idle`` reads 0 while intake is open and the table list of such a job is

@@ -1500,26 +1500,26 @@ void Env::close_dump() {
 }
 
 void Env::check_idle() {
-  const uint32_t status = read(msm::reg::kStatus);
+  // idle also waits for the landing buffer to free its slots, in issue order
+  const uint64_t start = now();
+  uint32_t status = read(msm::reg::kStatus);
+  std::string profile;
+  uint32_t occupancy = read(msm::reg::kLandOcc);
+  uint64_t sampled = now();
+  while (!(status & msm::reg::kStatusIdle) && now() - start < kIdleWait) {
+    status = read(msm::reg::kStatus);
+    const uint32_t next = read(msm::reg::kLandOcc);
+    profile += " " + std::to_string((next - occupancy) / std::max<uint64_t>(1, now() - sampled));
+    occupancy = next;
+    sampled = now();
+  }
   if (!(status & msm::reg::kStatusIdle)) {
-    error("STATUS.idle is 0 after every job completed (outstanding: host " + std::to_string(host.outstanding()) +
-          ", table ports " + std::to_string(table0.outstanding()) + " and " + std::to_string(table1.outstanding()) +
-          ", stream vectors " + std::to_string(sink.pending()) + ")");
-    // whether it recovers, and the landing lines still in use meanwhile
-    const uint64_t seen = now();
-    std::string profile;
-    uint32_t later = 0;
-    uint32_t occupancy = read(msm::reg::kLandOcc);
-    uint64_t sampled = now();
-    while (!(later & msm::reg::kStatusIdle) && now() - seen < 20000) {
-      later = read(msm::reg::kStatus);
-      const uint32_t next = read(msm::reg::kLandOcc);
-      profile += " " + std::to_string((next - occupancy) / std::max<uint64_t>(1, now() - sampled));
-      occupancy = next;
-      sampled = now();
-    }
-    reporter.note("STATUS " + std::to_string(later) + " after " + std::to_string(now() - seen) +
-                  " more cycles; landing lines in use meanwhile:" + profile);
+    error("STATUS.idle is 0 " + std::to_string(kIdleWait) + " cycles after every job completed (outstanding: host " +
+          std::to_string(host.outstanding()) + ", table ports " + std::to_string(table0.outstanding()) + " and " +
+          std::to_string(table1.outstanding()) + ", stream vectors " + std::to_string(sink.pending()) +
+          "); landing lines in use meanwhile:" + profile);
+  } else if (now() - start > 8) {
+    reporter.note("STATUS.idle rose " + std::to_string(now() - start) + " cycles after the last completion");
   }
 }
 

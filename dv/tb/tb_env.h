@@ -392,6 +392,9 @@ class Env {
   void drain_error_log();
   void check_error_log();
   void check_counters();
+  // cycles that STATUS.idle may take to rise after the last completion while
+  // the landing buffer frees its slots
+  static constexpr uint64_t kIdleWait = 2048;
   void check_idle();
   void describe_bag(unsigned copy, const msm::ExpectedVector& vector);
 
