@@ -28,11 +28,21 @@ ci:
 	$(MAKE) --no-print-directory --output-sync=target -j$(CI_JOBS) lint elab test prove
 	$(MAKE) --no-print-directory mutants MUT_JOBS=$(JOBS)
 
-lint:
-	$(VERILATOR_LINT) $(BUILD_FULL)
-	$(VERILATOR_LINT) $(BUILD_REDUCED)
-	slang -q --top $(TOP) -f $(RTL_F) -f $(MACROS_F) $(BUILD_FULL)
-	slang -q --top $(TOP) -f $(RTL_F) -f $(MACROS_F) $(BUILD_REDUCED)
+# each tool on each shipped build is a target of its own, so that they run side by side
+LINT_RUNS := verilator-full verilator-reduced slang-full slang-reduced
+
+.PHONY: $(addprefix lint-,$(LINT_RUNS))
+
+lint: $(addprefix lint-,$(LINT_RUNS))
+
+lint-verilator-full lint-slang-full: LINT_BUILD = $(BUILD_FULL)
+lint-verilator-reduced lint-slang-reduced: LINT_BUILD = $(BUILD_REDUCED)
+
+lint-verilator-full lint-verilator-reduced:
+	$(VERILATOR_LINT) $(LINT_BUILD)
+
+lint-slang-full lint-slang-reduced:
+	slang -q --top $(TOP) -f $(RTL_F) -f $(MACROS_F) $(LINT_BUILD)
 
 test: regs-check fpu-test pool-check-selftest pnr-report-selftest test-landing onchip-test sched-test rde-test dv-model-test dv-test dv-test-reduced dv-pool-check test-sim
 
