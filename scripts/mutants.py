@@ -11,6 +11,7 @@ import argparse
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
@@ -18,6 +19,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/mutants/mutants.tsv"
+BUILD = ROOT / "build/mut"
+LOGS = BUILD / "logs"
 WAIVERS = ROOT / "dv/mutants/waivers.tsv"
 EQY_DIR = ROOT / "dv/mutants/eqy"
 COPY = ["rtl", "dv", "sw", "scripts", "tools", "syn", "Makefile"]
@@ -322,9 +325,8 @@ def draw(args):
                 kind = "control"
             pool[f"{rel}:{number}"] = (unit, target, in_ci, code, found, kind)
             counts[unit] = counts.get(unit, 0) + 1
-    build = ROOT / "build/mut"
-    build.mkdir(parents=True, exist_ok=True)
-    (build / "candidates.txt").write_text("\n".join(pool) + "\n")
+    BUILD.mkdir(parents=True, exist_ok=True)
+    (BUILD / "candidates.txt").write_text("\n".join(pool) + "\n")
     command = f"shuf --random-source=<(yes {args.seed}) build/mut/candidates.txt"
     order = subprocess.run(["bash", "-c", command], cwd=ROOT, check=True, capture_output=True,
                            text=True).stdout.split()
@@ -400,45 +402,60 @@ def plant(row, copy, names=COPY):
     return note
 
 
-def prerequisites(copy, target):
+def prerequisites(tree, target):
     """Build products of a make target, so a build error is told apart from a kill."""
-    database = subprocess.run(["make", "-C", str(copy), "-pnq", target], capture_output=True, text=True,
+    database = subprocess.run(["make", "-C", str(tree), "-pnq", target], capture_output=True, text=True,
                               env=CLEAN_ENV).stdout
     match = re.search(rf"^{re.escape(target)}:(.*)$", database, re.M)
     return match.group(1).split() if match else []
 
 
-def run_target(copy, target, timeout, first=""):
-    """Build, then run, target in copy; a build error or time-out is never a kill.
+def run_group(command, log, timeout, cwd=None):
+    """Run command in its own process group, so a time-out also stops the simulators and solvers under it."""
+    process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, env=CLEAN_ENV, cwd=cwd,
+                               start_new_session=True)
+    try:
+        return process.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        raise
+
+
+def run_target(tree, target, timeout, log_path, first=""):
+    """Build, then run, target in tree; a build error or time-out is never a kill.
 
     Returns the result, the log and the test that failed first where the target names it.
     """
-    log_path = copy / "mutant.log"
     arguments = [f"SIM_FIRST={first}"] if target in STOP_TARGETS.values() and first else []
+    log_path.parent.mkdir(parents=True, exist_ok=True)
     with open(log_path, "w") as log:
         try:
-            build = prerequisites(copy, target)
+            build = prerequisites(tree, target)
             if not build:
                 return "tool error", f"{target} names no build products", ""
-            make = ["make", "-C", str(copy)]
-            options = {"stdout": log, "stderr": subprocess.STDOUT, "timeout": timeout, "env": CLEAN_ENV}
-            if subprocess.run(make + build, **options).returncode:
+            make = ["make", "-C", str(tree)] + arguments
+            if run_group(make + build, log, timeout):
                 return "build error", str(log_path), ""
-            code = subprocess.run(make + [target] + arguments, **options).returncode
+            code = run_group(make + [target], log, timeout)
         except subprocess.TimeoutExpired:
-            return "time-out", f"over {timeout} s", ""
+            return "time-out", f"over {timeout} s, see {log_path}", ""
     found = FIRST_FAIL.search(log_path.read_text(errors="replace"))
     killer = found.group(1) if found and code else (target if code else "")
     return ("killed" if code else "survived"), str(log_path), killer
 
 
 def run_mutant(row, copy, timeout):
+    """Plant the row in copy and run its target; the copy goes once the run ends, the log stays."""
     try:
-        plant(row, copy)
-    except ValueError as error:
-        return "line gone", str(error), ""
-    target = STOP_TARGETS.get(row["target"], row["target"])
-    return run_target(copy, target, timeout, row.get("test", ""))
+        try:
+            plant(row, copy)
+        except ValueError as error:
+            return "line gone", str(error), ""
+        target = STOP_TARGETS.get(row["target"], row["target"])
+        return run_target(copy, target, timeout, LOGS / f"{row['id']}.log", row.get("test", ""))
+    finally:
+        shutil.rmtree(copy, ignore_errors=True)
 
 
 def proof_config(row):
@@ -465,15 +482,17 @@ def prove_equivalent(row, work, timeout):
     except ValueError as error:
         return "line gone", str(error)
     tool = config.suffix[1:]
-    log_path = work / f"{tool}.log"
+    log_path = work.parent / f"{row['id']}.{tool}.log"
     with open(log_path, "w") as log:
         try:
-            code = subprocess.run([tool, "-f", "-d", "proof", str(config)], cwd=work, stdout=log,
-                                  stderr=subprocess.STDOUT, timeout=timeout, env=CLEAN_ENV).returncode
+            code = run_group([tool, "-f", "-d", "proof", str(config)], log, timeout, cwd=work)
         except subprocess.TimeoutExpired:
-            return "time-out", f"over {timeout} s"
+            return "time-out", f"over {timeout} s, see {log_path}"
     # an undecided partition or induction leaves the tool without its pass line, and counts as not proved
     passed = code == 0 and "DONE (PASS, rc=0)" in log_path.read_text()
+    # a failed proof keeps its folder for the counterexample
+    if passed:
+        shutil.rmtree(work, ignore_errors=True)
     return ("equivalent" if passed else "not proved"), str(log_path)
 
 
@@ -496,14 +515,14 @@ def prove(args):
 
 def run(args):
     _, rows = read_table()
-    build = ROOT / "build/mut"
     if args.dry:
         failures = 0
         for row in rows:
             try:
-                note = plant(row, build / row["id"])
+                note = plant(row, BUILD / row["id"])
             except ValueError as error:
                 note, failures = f"FAILED: {error}", failures + 1
+            shutil.rmtree(BUILD / row["id"], ignore_errors=True)
             print(f"{row['id']} {row['file']}:{row['line']} ci={row['ci']} {note}")
         print(f"mutants-dry: {len(rows) - failures} of {len(rows)} rows apply")
         return 1 if failures else 0
@@ -522,19 +541,24 @@ def run(args):
     targets = sorted({row["target"] for row in chosen})
 
     def run_base(target):
-        make_copy(build / f"base-{target}")
-        return run_target(build / f"base-{target}", target, args.timeout)
+        copy = BUILD / f"base-{target}"
+        make_copy(copy)
+        try:
+            return run_target(copy, target, args.timeout, LOGS / f"base-{target}.log")
+        finally:
+            shutil.rmtree(copy, ignore_errors=True)
 
     with ThreadPoolExecutor(args.jobs) as pool:
         for target, (result, detail, _) in zip(targets, pool.map(run_base, targets)):
             if result != "survived":
                 sys.exit(f"mutants: unmutated {target} does not pass ({result}, {detail})")
     with ThreadPoolExecutor(args.jobs) as pool:
-        results = list(pool.map(lambda row: run_mutant(row, build / row["id"], args.timeout), chosen))
+        results = list(pool.map(lambda row: run_mutant(row, BUILD / row["id"], args.timeout), chosen))
+
     # a survivor with an equivalence proof counts once the proof passes
     for index, (row, (result, detail, killer)) in enumerate(zip(chosen, results)):
         if result == "survived" and proof_config(row):
-            results[index] = prove_equivalent(row, build / "eqy" / row["id"], args.timeout) + ("",)
+            results[index] = prove_equivalent(row, BUILD / "eqy" / row["id"], args.timeout) + ("",)
     failed = []
     for row, (result, detail, killer) in zip(chosen, results):
         waived = result == "survived" and row["id"] in waivers
