@@ -422,12 +422,14 @@ def run_group(command, log, timeout, cwd=None):
         raise
 
 
-def run_target(tree, target, timeout, log_path, first=""):
+def run_target(tree, target, timeout, log_path, build_jobs, first=""):
     """Build, then run, target in tree; a build error or time-out is never a kill.
 
     Returns the result, the log and the test that failed first where the target names it.
     """
-    arguments = [f"SIM_FIRST={first}"] if target in STOP_TARGETS.values() and first else []
+    arguments = [f"DV_JOBS={build_jobs}"]
+    if target in STOP_TARGETS.values() and first:
+        arguments.append(f"SIM_FIRST={first}")
     log_path.parent.mkdir(parents=True, exist_ok=True)
     with open(log_path, "w") as log:
         try:
@@ -445,7 +447,7 @@ def run_target(tree, target, timeout, log_path, first=""):
     return ("killed" if code else "survived"), str(log_path), killer
 
 
-def run_mutant(row, copy, timeout):
+def run_mutant(row, copy, timeout, build_jobs):
     """Plant the row in copy and run its target; the copy goes once the run ends, the log stays."""
     try:
         try:
@@ -453,7 +455,7 @@ def run_mutant(row, copy, timeout):
         except ValueError as error:
             return "line gone", str(error), ""
         target = STOP_TARGETS.get(row["target"], row["target"])
-        return run_target(copy, target, timeout, LOGS / f"{row['id']}.log", row.get("test", ""))
+        return run_target(copy, target, timeout, LOGS / f"{row['id']}.log", build_jobs, row.get("test", ""))
     finally:
         shutil.rmtree(copy, ignore_errors=True)
 
@@ -537,23 +539,16 @@ def run(args):
     if len(waivers) > MAX_WAIVERS:
         sys.exit(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
     chosen = [row for row in rows if row["ci"] == "yes" and (not args.only or row["id"] in args.only)]
-    # a target that fails unmutated would count every mutant as killed
-    targets = sorted({row["target"] for row in chosen})
+    # A target that fails unmutated would count every mutant as killed. It runs in the
+    # tree itself, one at a time with every job, so it reuses what the tests built there.
+    for target in sorted({row["target"] for row in chosen}):
+        result, detail, _ = run_target(ROOT, target, args.timeout, LOGS / f"base-{target}.log", args.jobs)
+        if result != "survived":
+            sys.exit(f"mutants: unmutated {target} does not pass ({result}, {detail})")
 
-    def run_base(target):
-        copy = BUILD / f"base-{target}"
-        make_copy(copy)
-        try:
-            return run_target(copy, target, args.timeout, LOGS / f"base-{target}.log")
-        finally:
-            shutil.rmtree(copy, ignore_errors=True)
-
+    # one job in each copy, so that the copies together keep to the jobs given
     with ThreadPoolExecutor(args.jobs) as pool:
-        for target, (result, detail, _) in zip(targets, pool.map(run_base, targets)):
-            if result != "survived":
-                sys.exit(f"mutants: unmutated {target} does not pass ({result}, {detail})")
-    with ThreadPoolExecutor(args.jobs) as pool:
-        results = list(pool.map(lambda row: run_mutant(row, BUILD / row["id"], args.timeout), chosen))
+        results = list(pool.map(lambda row: run_mutant(row, BUILD / row["id"], args.timeout, 1), chosen))
 
     # a survivor with an equivalence proof counts once the proof passes
     for index, (row, (result, detail, killer)) in enumerate(zip(chosen, results)):
