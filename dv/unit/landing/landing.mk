@@ -8,7 +8,9 @@ LANDING_RTL    := rtl/msm_pkg.sv $(wildcard rtl/common/*.sv) $(wildcard rtl/macr
 LANDING_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl \
                   --x-assign unique --x-initial unique -O2
 
-.PHONY: test-landing
+LANDING_RUNS   := $(addprefix test-landing-,$(LANDING_SIZES))
+
+.PHONY: test-landing $(LANDING_RUNS)
 
 $(LANDING_BUILD)/%/Vtb_landing: $(LANDING_RTL) $(LANDING_DIR)/tb_landing.sv
 	mkdir -p $(LANDING_BUILD)
@@ -16,10 +18,13 @@ $(LANDING_BUILD)/%/Vtb_landing: $(LANDING_RTL) $(LANDING_DIR)/tb_landing.sv
 	  --top-module tb_landing $(LANDING_RTL) $(LANDING_DIR)/tb_landing.sv \
 	  >$(LANDING_BUILD)/$*.log 2>&1 || (tail -20 $(LANDING_BUILD)/$*.log; exit 1)
 
-# random initial state per seed; any failed scenario or assertion stops the run
-test-landing: $(foreach size,$(LANDING_SIZES),$(LANDING_BUILD)/$(size)/Vtb_landing)
-	set -e; for size in $(LANDING_SIZES); do for seed in $(LANDING_SEEDS); do \
-	  echo "landing $$size seed $$seed"; \
-	  $(LANDING_BUILD)/$$size/Vtb_landing +seed=$$seed +verilator+seed+$$seed \
+# one run per size, random initial state per seed; any failed scenario or
+# assertion stops the run
+test-landing: $(LANDING_RUNS)
+
+$(LANDING_RUNS): test-landing-%: $(LANDING_BUILD)/%/Vtb_landing
+	set -e; for seed in $(LANDING_SEEDS); do \
+	  echo "landing $* seed $$seed"; \
+	  $(LANDING_BUILD)/$*/Vtb_landing +seed=$$seed +verilator+seed+$$seed \
 	    +verilator+rand+reset+2; \
-	done; done
+	done

@@ -13,11 +13,14 @@ ONCHIP_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique
 ONCHIP_RUN   := +seed=$(ONCHIP_SEED) +verilator+rand+reset+2 +verilator+seed+$(ONCHIP_SEED)
 ONCHIP_LINT  := verilator --lint-only -Wall -Irtl --top-module msm_onchip $(ONCHIP_DIR)/onchip.vlt
 
-.PHONY: onchip-test onchip-lint
+ONCHIP_RUNS  := onchip-test-nb4 onchip-test-nb2
 
-onchip-test: $(ONCHIP_BUILD)/nb4/Vtb_onchip $(ONCHIP_BUILD)/nb2/Vtb_onchip
-	$(ONCHIP_BUILD)/nb4/Vtb_onchip $(ONCHIP_RUN)
-	$(ONCHIP_BUILD)/nb2/Vtb_onchip $(ONCHIP_RUN)
+.PHONY: onchip-test $(ONCHIP_RUNS) onchip-lint
+
+onchip-test: $(ONCHIP_RUNS)
+
+$(ONCHIP_RUNS): onchip-test-%: $(ONCHIP_BUILD)/%/Vtb_onchip
+	$(ONCHIP_BUILD)/$*/Vtb_onchip $(ONCHIP_RUN)
 
 $(ONCHIP_BUILD)/nb%/Vtb_onchip: $(ONCHIP_RTL) $(ONCHIP_TB) $(ONCHIP_DIR)/onchip.mk
 	mkdir -p $(ONCHIP_BUILD)
