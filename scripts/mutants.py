@@ -425,26 +425,35 @@ def run_group(command, log, timeout, cwd=None):
 def run_target(tree, target, timeout, log_path, build_jobs, first=""):
     """Build, then run, target in tree; a build error or time-out is never a kill.
 
-    Returns the result, the log and the test that failed first where the target names it.
+    A target whose prerequisites are all its own steps (target-NAME) runs them in turn, the
+    step that killed the row last time first, each built just before it runs, and stops at
+    the first failure. Returns the result, the log and the step or test that failed first.
     """
     arguments = [f"DV_JOBS={build_jobs}"]
     if target in STOP_TARGETS.values() and first:
         arguments.append(f"SIM_FIRST={first}")
+    make = ["make", "-C", str(tree)] + arguments
     log_path.parent.mkdir(parents=True, exist_ok=True)
     with open(log_path, "w") as log:
         try:
-            build = prerequisites(tree, target)
-            if not build:
-                return "tool error", f"{target} names no build products", ""
-            make = ["make", "-C", str(tree)] + arguments
-            if run_group(make + build, log, timeout):
-                return "build error", str(log_path), ""
-            code = run_group(make + [target], log, timeout)
+            parts = prerequisites(tree, target)
+            steps = [part for part in parts if part.startswith(f"{target}-")]
+            if steps and len(steps) == len(parts):
+                steps.sort(key=lambda step: step != first)
+            else:
+                steps = [target]
+            for step in steps:
+                build = parts if step == target else prerequisites(tree, step)
+                if not build:
+                    return "tool error", f"{step} names no build products", ""
+                if run_group(make + build, log, timeout):
+                    return "build error", str(log_path), ""
+                if run_group(make + [step], log, timeout):
+                    found = FIRST_FAIL.search(log_path.read_text(errors="replace"))
+                    return "killed", str(log_path), found.group(1) if found else step
         except subprocess.TimeoutExpired:
             return "time-out", f"over {timeout} s, see {log_path}", ""
-    found = FIRST_FAIL.search(log_path.read_text(errors="replace"))
-    killer = found.group(1) if found and code else (target if code else "")
-    return ("killed" if code else "survived"), str(log_path), killer
+    return "survived", str(log_path), ""
 
 
 def run_mutant(row, copy, timeout, build_jobs):
