@@ -13,6 +13,16 @@ PYTHON      ?= python3
 BUILD_FULL    := -GNUM_BANKS=16 -GLANDING_BYTES=65536
 BUILD_REDUCED := -GNUM_BANKS=2 -GLANDING_BYTES=16384
 
+# Testbench builds go through the compiler cache where it is installed. The
+# mutant copies compile the same testbench and model sources as the tree, and
+# with the base folder set a copy under the tree finds the tree's entries.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE       ?= ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_DIR     ?= $(abspath $(BUILD))/ccache
+export CCACHE_MAXSIZE ?= 2G
+endif
+
 # unused package constants document the specification, so that warning is off
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-UNUSEDPARAM --top-module $(TOP) -f $(RTL_F) -f $(MACROS_F)
 
