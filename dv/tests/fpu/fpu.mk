@@ -21,7 +21,7 @@ $(FPU_VECTORS): dv/py/fp_vectors.py
 
 $(FPU_BIN): $(FPU_RTL) $(FPU_DIR)/fpu_tb.cpp
 	@mkdir -p $(FPU_BUILD)
-	verilator --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+	verilator --cc --exe --build -j $(DV_JOBS) --assert --x-assign unique --x-initial unique \
 	  --top-module fpu_tb_top -Mdir $(FPU_BUILD)/obj \
 	  $(FPU_RTL) $(FPU_DIR)/fpu_tb.cpp >$(FPU_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(FPU_BUILD)/build.log; exit 1; }
