@@ -26,16 +26,21 @@ endif
 # unused package constants document the specification, so that warning is off
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-UNUSEDPARAM --top-module $(TOP) -f $(RTL_F) -f $(MACROS_F)
 
-.PHONY: all ci lint test regs-check perf clean
+.PHONY: all ci ci-mutants lint test regs-check perf clean
 
 all: lint test
 
-# what continuous integration runs; the checks are independent, so they run
-# side by side with their output kept whole per target, then the mutants
-CI_JOBS ?= 4
+# What continuous integration runs. The checks are independent, so they run
+# side by side with their output kept whole per target, and each runs its own
+# simulations and builds with JOBS jobs. The mutants start once the tests pass,
+# beside the proofs, because the runner reuses the tree's build folder.
+CI_JOBS ?= $(JOBS)
 
 ci:
-	$(MAKE) --no-print-directory --output-sync=target -j$(CI_JOBS) lint elab test prove
+	$(MAKE) --no-print-directory --output-sync=target -j$(CI_JOBS) lint elab test prove ci-mutants \
+	  DV_JOBS=$(JOBS)
+
+ci-mutants: test
 	$(MAKE) --no-print-directory mutants MUT_JOBS=$(JOBS)
 
 # each tool on each shipped build is a target of its own, so that they run side by side
