@@ -402,6 +402,13 @@ the table records. A survivor needs a killing test, an equivalence proof
 (``dv/mutants/eqy``, run by ``make mutants-eqy``) or a waiver with its reason
 (``dv/mutants/waivers.tsv``, two at most).
 
+Before any row runs, each target must pass unmutated in the tree itself. A
+row of a unit test runs the test's build sizes in turn, the size that killed
+it last time first, builds each size just before it runs, and stops at its
+first failure. Each copy is deleted when its row ends, and its log is kept in
+``build/mut/logs``. A row that does not build, or whose build or run passes
+the time-out, fails the run and never counts as killed.
+
 .. list-table:: Mutant results
    :header-rows: 1
    :widths: 22 12 12 12 12 30
