@@ -12,11 +12,13 @@ LANDING_RUNS   := $(addprefix test-landing-,$(LANDING_SIZES))
 
 .PHONY: test-landing $(LANDING_RUNS)
 
+# the precompiled headers (150 MB a build) serve only a rebuild, which makes them again
 $(LANDING_BUILD)/%/Vtb_landing: $(LANDING_RTL) $(LANDING_DIR)/tb_landing.sv
 	mkdir -p $(LANDING_BUILD)
 	verilator $(LANDING_VFLAGS) -GLANDING_BYTES=$* --Mdir $(LANDING_BUILD)/$* \
 	  --top-module tb_landing $(LANDING_RTL) $(LANDING_DIR)/tb_landing.sv \
 	  >$(LANDING_BUILD)/$*.log 2>&1 || (tail -20 $(LANDING_BUILD)/$*.log; exit 1)
+	rm -f $(LANDING_BUILD)/$*/*.gch
 
 # one run per size, random initial state per seed; any failed scenario or
 # assertion stops the run

@@ -22,10 +22,12 @@ onchip-test: $(ONCHIP_RUNS)
 $(ONCHIP_RUNS): onchip-test-%: $(ONCHIP_BUILD)/%/Vtb_onchip
 	$(ONCHIP_BUILD)/$*/Vtb_onchip $(ONCHIP_RUN)
 
+# the precompiled headers (150 MB a build) serve only a rebuild, which makes them again
 $(ONCHIP_BUILD)/nb%/Vtb_onchip: $(ONCHIP_RTL) $(ONCHIP_TB) $(ONCHIP_DIR)/onchip.mk
 	mkdir -p $(ONCHIP_BUILD)
 	verilator $(ONCHIP_VFLAGS) -GNB=$* -Mdir $(ONCHIP_BUILD)/nb$* -o Vtb_onchip \
 	  $(ONCHIP_RTL) $(ONCHIP_TB)
+	rm -f $(ONCHIP_BUILD)/nb$*/*.gch
 
 onchip-lint:
 	$(ONCHIP_LINT) $(ONCHIP_RTL) -GNUM_BANKS=16

@@ -11,10 +11,12 @@ SCHED_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl
 
 .PHONY: sched-test $(SCHED_RUNS)
 
+# the precompiled headers (150 MB a build) serve only a rebuild, which makes them again
 $(SCHED_BUILD)/sched%/Vtb_sched: $(SCHED_RTL) $(SCHED_DIR)/tb_sched.sv $(SCHED_DIR)/sched.mk
 	mkdir -p $(SCHED_BUILD)
 	verilator $(SCHED_VFLAGS) -GLANDING_BYTES=$* -Mdir $(SCHED_BUILD)/sched$* -o Vtb_sched \
 	  $(SCHED_RTL) $(SCHED_DIR)/tb_sched.sv >$(SCHED_BUILD)/sched$*.log
+	rm -f $(SCHED_BUILD)/sched$*/*.gch
 
 sched-test: $(SCHED_RUNS)
 
