@@ -41,7 +41,7 @@ ci:
 	  DV_JOBS=$(JOBS)
 
 ci-mutants: test
-	$(MAKE) --no-print-directory mutants MUT_JOBS=$(JOBS)
+	$(MAKE) --no-print-directory mutants MUT_JOBS=$(JOBS) MUT_PASSED="$(TEST_TARGETS)"
 
 # each tool on each shipped build is a target of its own, so that they run side by side
 LINT_RUNS := verilator-full verilator-reduced slang-full slang-reduced
@@ -59,7 +59,10 @@ lint-verilator-full lint-verilator-reduced:
 lint-slang-full lint-slang-reduced:
 	slang -q --top $(TOP) -f $(RTL_F) -f $(MACROS_F) $(LINT_BUILD)
 
-test: regs-check fpu-test pool-check-selftest pnr-report-selftest test-landing onchip-test sched-test rde-test dv-model-test dv-test dv-test-reduced dv-pool-check test-sim
+TEST_TARGETS := regs-check fpu-test pool-check-selftest pnr-report-selftest test-landing onchip-test sched-test \
+	rde-test dv-model-test dv-test dv-test-reduced dv-pool-check test-sim
+
+test: $(TEST_TARGETS)
 
 perf: dv-perf
 

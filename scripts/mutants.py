@@ -549,8 +549,9 @@ def run(args):
         sys.exit(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
     chosen = [row for row in rows if row["ci"] == "yes" and (not args.only or row["id"] in args.only)]
     # A target that fails unmutated would count every mutant as killed. It runs in the
-    # tree itself, one at a time with every job, so it reuses what the tests built there.
-    for target in sorted({row["target"] for row in chosen}):
+    # tree itself, one at a time with every job, so it reuses what the tests built there,
+    # unless the caller has just passed it in this tree.
+    for target in sorted({row["target"] for row in chosen} - set(args.passed)):
         result, detail, _ = run_target(ROOT, target, args.timeout, LOGS / f"base-{target}.log", args.jobs)
         if result != "survived":
             sys.exit(f"mutants: unmutated {target} does not pass ({result}, {detail})")
@@ -600,6 +601,8 @@ def main():
     running.add_argument("--jobs", type=int, default=1)
     running.add_argument("--only", nargs="*")
     running.add_argument("--record", action="store_true", help="write results into the table")
+    running.add_argument("--passed", nargs="*", default=[],
+                         help="targets that have just passed unmutated in this tree")
     proving = sub.add_parser("eqy")
     proving.add_argument("--timeout", type=int, default=3600, help="wall-clock seconds per proof")
     proving.add_argument("--jobs", type=int, default=1)

@@ -5,9 +5,12 @@ MUT_JOBS      ?= 1
 
 .PHONY: mutants mutants-dry mutants-eqy
 
+# targets that have just passed unmutated in this tree, which the runner need not run again
+MUT_PASSED    ?=
+
 # fails on a survivor that is not waived, and on a mutant that did not build or timed out
 mutants:
-	$(MUTANTS) run --timeout $(MUT_TIMEOUT) --jobs $(MUT_JOBS)
+	$(MUTANTS) run --timeout $(MUT_TIMEOUT) --jobs $(MUT_JOBS) $(if $(MUT_PASSED),--passed $(MUT_PASSED))
 
 # proves each mutant that has dv/mutants/eqy/<id>.eqy or <id>.sby equivalent; an undecided proof fails
 mutants-eqy:
