@@ -402,8 +402,9 @@ the table records. A survivor needs a killing test, an equivalence proof
 (``dv/mutants/eqy``, run by ``make mutants-eqy``) or a waiver with its reason
 (``dv/mutants/waivers.tsv``, two at most).
 
-Before any row runs, each target must pass unmutated in the tree itself. A
-row of a unit test runs the test's build sizes in turn, the size that killed
+Before any row runs, each target must pass unmutated in the tree itself,
+which ``make ci`` takes from its own ``make test`` where that covers the
+target. A row of a unit test runs the test's build sizes in turn, the size that killed
 it last time first, builds each size just before it runs, and stops at its
 first failure. Each copy is deleted when its row ends, and its log is kept in
 ``build/mut/logs``. A row that does not build, or whose build or run passes
