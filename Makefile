@@ -33,11 +33,12 @@ all: lint test
 # What continuous integration runs. The checks are independent, so they run
 # side by side with their output kept whole per target, and each runs its own
 # simulations and builds with JOBS jobs. The mutants start once the tests pass,
-# beside the proofs, because the runner reuses the tree's build folder.
+# beside the proofs, because the runner reuses the tree's build folder. The
+# proofs are named first because their slowest tasks set the length of the run.
 CI_JOBS ?= $(JOBS)
 
 ci:
-	$(MAKE) --no-print-directory --output-sync=target -j$(CI_JOBS) lint elab test prove ci-mutants \
+	$(MAKE) --no-print-directory --output-sync=target -j$(CI_JOBS) prove lint elab test ci-mutants \
 	  DV_JOBS=$(JOBS)
 
 ci-mutants: test
