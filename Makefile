@@ -32,9 +32,9 @@ all: lint test
 
 # What continuous integration runs. The checks are independent, so they run
 # side by side with their output kept whole per target, and each runs its own
-# simulations and builds with JOBS jobs. The mutants start once the tests pass,
-# beside the proofs, because the runner reuses the tree's build folder. The
-# proofs are named first because their slowest tasks set the length of the run.
+# simulations and builds with JOBS jobs. The mutant runner reuses the build
+# folder of the tests, so it waits for them and then runs beside the proofs.
+# The proofs are named first because their slowest tasks set the length of the run.
 CI_JOBS ?= $(JOBS)
 
 ci:
