@@ -189,7 +189,9 @@ module msm_regs
   logic        [  RING_PTR_W-1:0] prod_new;
   logic        [  RING_PTR_W-1:0] prod_new_count;
   logic                           prod_ok;
+  logic        [     ENTRY_W-1:0] wr_entry_age;
   logic                           wr_entry_owned;
+  logic        [     ENTRY_W-1:0] entry_age      [   RING_ENTRIES];
   logic        [RING_ENTRIES-1:0] owned_r;
   logic        [RING_ENTRIES-1:0] owned_nxt;
   logic        [RING_ENTRIES-1:0] entry_copy_r;
@@ -261,11 +263,16 @@ module msm_regs
   assign prod_new = wr_value[RING_PTR_W-1:0];
   assign prod_new_count = prod_new - cons_r;
   assign prod_ok = prod_new_count <= RING_PTR_W'(RING_ENTRIES) && prod_new_count >= ring_count;
-  assign wr_entry_owned = RING_PTR_W'(wr_entry - cons_r[ENTRY_W-1:0]) < ring_count;
+
+  // engine-owned entries
+  // The distance from the consumer is taken at the entry width so that it wraps with the ring.
+  assign wr_entry_age = wr_entry - cons_r[ENTRY_W-1:0];
+  assign wr_entry_owned = RING_PTR_W'(wr_entry_age) < ring_count;
 
   always_comb begin
     for (int e = 0; e < RING_ENTRIES; e++) begin
-      owned_nxt[e] = RING_PTR_W'(ENTRY_W'(e) - cons_r[ENTRY_W-1:0]) < ring_count;
+      entry_age[e] = ENTRY_W'(e) - cons_r[ENTRY_W-1:0];
+      owned_nxt[e] = RING_PTR_W'(entry_age[e]) < ring_count;
     end
   end
 
@@ -789,6 +796,36 @@ module msm_regs
   ));
   a_ring_write_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_wb |-> !owned_r[wr_entry]);
+
+  // ownership reference, walked from the consumer to the producer without subtraction
+  logic [RING_ENTRIES-1:0] owned_ref;
+  logic [RING_ENTRIES-1:0] owned_ref_r;
+  logic [  RING_PTR_W-1:0] walk;
+
+  always_comb begin
+    owned_ref = '0;
+    walk = cons_r;
+    for (int k = 0; k < RING_ENTRIES; k++) begin
+      if (walk != prod_r) begin
+        owned_ref[walk[ENTRY_W-1:0]] = 1'b1;
+        walk = walk + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owned_ref_r <= '0;
+    end else begin
+      owned_ref_r <= owned_ref;
+    end
+  end
+
+  a_owned_matches_ring :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) owned_r == owned_ref_r);
+  a_ring_write_refused_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_exec && aw_class_r == AC_RING |-> wr_entry_owned == owned_ref[wr_entry]);
   a_one_sreg_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(sreg_wr && sreg_rd));
   a_closed_in_reset :
