@@ -82,6 +82,7 @@ module msm_merger
   logic [ PART_BEATS-1:0] written_r    [SLOTS];
   logic [      SLOTS-1:0] path_done_r  [PATHS];
   err_t                   path_err_r   [SLOTS];
+  err_t                   path_err_nxt [SLOTS];
 
   // partial-sum port use: write back, then release read, then the paths
   logic                   wb_valid;
@@ -308,6 +309,21 @@ module msm_merger
 
   assign o_bag_done = o_slot_free;
 
+  // error bits of each slot, from both paths at once
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      path_err_nxt[slot] = path_err_r[slot];
+      for (int path = 0; path < PATHS; path++) begin
+        if (grant[path] && head_slot[path] == SLOT_W'(slot)) begin
+          path_err_nxt[slot] = path_err_nxt[slot] | head[path].err;
+        end
+      end
+      if (rel_advance && rel_slot_r == SLOT_W'(slot)) begin
+        path_err_nxt[slot] = '0;
+      end
+    end
+  end
+
   // slot bookkeeping
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -323,6 +339,9 @@ module msm_merger
       end
     end else begin
       close_ready_r <= 1'b1;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        path_err_r[slot] <= path_err_nxt[slot];
+      end
       if (conflict) begin
         prio_off_r <= !prio_off_r;
       end
@@ -332,11 +351,8 @@ module msm_merger
       end
 
       for (int path = 0; path < PATHS; path++) begin
-        if (grant[path]) begin
-          path_err_r[head_slot[path]] <= path_err_r[head_slot[path]] | head[path].err;
-          if (head_first[path]) begin
-            written_r[head_slot[path]][head[path].beat] <= 1'b1;
-          end
+        if (grant[path] && head_first[path]) begin
+          written_r[head_slot[path]][head[path].beat] <= 1'b1;
         end
         if (commit_valid_r[path][COMMIT_STAGES-1]) begin
           path_done_r[path][commit_slot_r[path][COMMIT_STAGES-1]] <= 1'b1;
@@ -348,7 +364,6 @@ module msm_merger
       if (rel_advance) begin
         close_held_r[rel_slot_r] <= 1'b0;
         written_r[rel_slot_r]    <= '0;
-        path_err_r[rel_slot_r]   <= '0;
         for (int path = 0; path < PATHS; path++) begin
           path_done_r[path][rel_slot_r] <= 1'b0;
         end
@@ -433,6 +448,26 @@ module msm_merger
   a_one_add :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(grant[PATH_ON] && grant[PATH_OFF] && head_bank[PATH_ON] == head_bank[PATH_OFF]));
+
+  // a beat of each path into one slot in one cycle keeps the error bits of both
+  logic              pair_r;
+  logic [ ERR_W-1:0] pair_err_r;
+  logic [SLOT_W-1:0] pair_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pair_r <= 1'b0;
+    end else begin
+      pair_r <= grant[PATH_ON] && grant[PATH_OFF] && head_slot[PATH_ON] == head_slot[PATH_OFF];
+    end
+    pair_err_r  <= head[PATH_ON].err | head[PATH_OFF].err;
+    pair_slot_r <= head_slot[PATH_ON];
+  end
+
+  a_err_both_paths :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pair_r |-> (pair_err_r & ~path_err_r[pair_slot_r]) == '0);
+
   a_release_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_rd_valid |-> !commit_pending);
   a_on_rows :
