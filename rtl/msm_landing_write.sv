@@ -153,8 +153,14 @@ module msm_landing_write
     a_read_written :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rd_en[bank] |-> written[bank][i_rd_word[bank]]);
-    a_read_write_exclusive :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en[bank] |-> !pop);
+    a_push_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(count_r) + 32'(push0) + 32'(push1) <= QUEUE_DEPTH);
+    a_read_holds_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_valid[bank] && i_rd_en[bank] |=> o_wr_valid[bank] && $stable(
+        {o_wr_word[bank], o_wr_data[bank]}
+    ));
 `endif
   end
 

@@ -637,9 +637,14 @@ module msm_onchip
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wop_wait_r) < LOAD_WAIT_MAX);
   a_rop_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(rop_wait_r) < LOAD_WAIT_MAX);
-  a_rmw_granted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rmw_valid |-> m_grant && m_kind == MOP_RMW_WRITE);
+  a_rotation_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rr_r inside {REQ_WOP, REQ_ROP, REQ_SCRUB});
+  a_rotation_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      rr_pick
+  ) && (rr_pick & ~rr_req) == '0 && (rr_req == '0 || rr_pick != '0));
+  a_rmw_slot_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rmw_next |=> rmw_valid);
   a_rmw_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rmw_valid |-> !m_valid_r);
   a_block_matches :

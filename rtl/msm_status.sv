@@ -322,8 +322,12 @@ module msm_status
   a_log_pointers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     log_wr_ptr_r == log_rd_ptr_r + LOG_PTR_W'(log_count_r));
-  a_log_accounted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accepted + dropped == offered);
+  a_log_append_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(log_count_r) + 32'(accepted) <= LOG_DEPTH);
+  a_log_drop_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dropped != '0 |-> 32'(log_count_r) + 32'(accepted) == LOG_DEPTH);
   a_accept_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     log_accept[2] |-> (!log_valid_r[1] || log_accept[1]) && (!log_valid_r[0] || log_accept[0]));

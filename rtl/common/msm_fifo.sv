@@ -65,6 +65,18 @@ module msm_fifo #(
       end
     end
 
+`ifndef SYNTHESIS
+    int unsigned wr_expect;
+
+    assign wr_expect = 32'(rd_ptr_r) + 32'(count_r);
+
+    a_count_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
+    a_count_pointers :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(wr_ptr_r) == (wr_expect >= DEPTH ? wr_expect - DEPTH : wr_expect));
+`endif
+
   end else begin : g_ram
 
     // entries sit in the RAM until read into a two-entry output queue;
@@ -152,15 +164,22 @@ module msm_fifo #(
     end
 
 `ifndef SYNTHESIS
+    int unsigned wr_expect;
+
+    assign wr_expect = 32'(rd_ptr_r) + 32'(ram_count_r);
+
     a_occ_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_r <= 2'd2);
+    a_ram_count_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ram_count_r <= CNT_W'(DEPTH));
+    a_ram_count_pointers :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(wr_ptr_r) == (wr_expect >= DEPTH ? wr_expect - DEPTH : wr_expect));
 `endif
 
   end
 
 `ifndef SYNTHESIS
-  a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push_valid && !o_push_ready |-> !push);
   a_pop_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pop_valid && !i_pop_ready |=> o_pop_valid && $stable(
