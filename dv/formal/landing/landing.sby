@@ -2,27 +2,37 @@
 # cycles before (the held assumptions of the wrapper), never those of step and drain, which
 # make prove leaves out. It may also assume, in the same cycle, helpers proved by tasks of
 # a lower rank. Rank 1 assumes none in the same cycle.
-#   1  slot order credit chain ring queue request arrival beats written clear taken reader
-#   2  pairs
+#   1  slot order credit chain single ring queue request written clear taken reader
+#   2  pairs arrival0-3 beats0-3
 #   3  apart
 #   4  write land bound
 #   5  step
 #   6  drain
 # The tasks cut inputs that their properties do not rest on (cutpoints) and drop the
-# assumptions they do not need, which only widens what is proved.
+# assumptions they do not need, which only widens what is proved. The arrival and beats
+# invariants are proved a quarter of the lines at a time (h_arrival_0 to 3, h_beats_0 to 3),
+# which together make up h_land_arrival and h_land_beats. Their parts rest on
+# h_ring_single, which spells out line by line what h_ring_apart says of pairs of slots.
 
 [tasks]
 slot proof bitwuzla slots
 order proof bitwuzla readers
 credit proof bitwuzla credits
 chain proof bitwuzla positions
+single proof bitwuzla
 ring proof bitwuzla positions
 pairs proof bitwuzla
 apart proof bitwuzla
 queue proof bitwuzla lines
 request proof bitwuzla lines
-arrival proof bitwuzla lines
-beats proof bitwuzla lines
+arrival0 proof bitwuzla lines arrival
+arrival1 proof bitwuzla lines arrival
+arrival2 proof bitwuzla lines arrival
+arrival3 proof bitwuzla lines arrival
+beats0 proof bitwuzla lines beats
+beats1 proof bitwuzla lines beats
+beats2 proof bitwuzla lines beats
+beats3 proof bitwuzla lines beats
 written proof bitwuzla lines
 clear proof bitwuzla lines
 taken proof bitwuzla readout
@@ -51,6 +61,8 @@ abc: abc bmc3
 read_slang -f landing.f --top msm_landing_formal
 # helpers of a lower rank, assumed in the same cycle
 pairs: chformal -assert2assume c:h_ring_chain c:h_ring_order c:h_slot_ring c:h_slot_shape %u %u %u
+beats: chformal -assert2assume c:h_ring_single
+arrival: chformal -assert2assume c:h_ring_single
 apart: chformal -assert2assume c:h_ring_chain c:h_ring_order c:h_ring_pairs c:h_ring_credit c:h_slot_ring c:h_slot_shape %u %u %u %u %u
 after: chformal -assert2assume c:h_land_* c:h_slot_* c:h_order_* c:h_ring_* %u %u %u c:h_land_lines %d
 step: chformal -assert2assume c:h_drain_bound c:h_drain_done %u
@@ -61,12 +73,19 @@ order: chformal -assert -remove c:* c:h_order_* c:p_order %u %d
 credit: chformal -assert -remove c:* c:h_ring_credit c:p_credits %u %d
 chain: chformal -assert -remove c:* c:h_ring_chain %d
 ring: chformal -assert -remove c:* c:h_ring_order %d
+single: chformal -assert -remove c:* c:h_ring_single %d
 pairs: chformal -assert -remove c:* c:h_ring_pairs %d
 apart: chformal -assert -remove c:* c:h_ring_apart c:p_alloc_lines %u %d
 queue: chformal -assert -remove c:* c:h_land_queue %d
 request: chformal -assert -remove c:* c:h_land_request %d
-arrival: chformal -assert -remove c:* c:h_land_arrival %d
-beats: chformal -assert -remove c:* c:h_land_beats %d
+arrival0: chformal -assert -remove c:* c:h_arrival_0 %d
+arrival1: chformal -assert -remove c:* c:h_arrival_1 %d
+arrival2: chformal -assert -remove c:* c:h_arrival_2 %d
+arrival3: chformal -assert -remove c:* c:h_arrival_3 %d
+beats0: chformal -assert -remove c:* c:h_beats_0 %d
+beats1: chformal -assert -remove c:* c:h_beats_1 %d
+beats2: chformal -assert -remove c:* c:h_beats_2 %d
+beats3: chformal -assert -remove c:* c:h_beats_3 %d
 written: chformal -assert -remove c:* c:h_land_written %d
 clear: chformal -assert -remove c:* c:h_land_clear %d
 taken: chformal -assert -remove c:* c:h_land_taken %d
@@ -86,6 +105,8 @@ readers: chformal -assume -remove c:held_ring_* c:held_alloc_lines c:held_credit
 credits: chformal -assume -remove c:held_order_walk c:held_order_refs c:held_land_* c:held_take c:held_read c:held_write c:held_drain* %u %u %u %u %u %u
 positions: chformal -assume -remove c:*e_beat_* c:*e_quiet* c:e_iss_tag c:e_iss_stable %u %u %u
 positions: chformal -assume -remove c:held_* c:held_slot_ring c:held_slot_shape c:held_ring_credit c:held_credits c:held_ring_chain c:held_ring_order c:held_ring_pairs %u %u %u %u %u %u %d
+single: chformal -assume -remove c:held_* c:held_alloc_lines %d
+single: chformal -assume -remove c:e_iss_* c:*e_beat_* c:*e_quiet* %u %u
 pairs: chformal -assume -remove c:held_* c:*e_beat_* c:*e_quiet* %u %u
 apart: chformal -assume -remove c:held_* c:held_credits %d
 lines: chformal -assume -remove c:*e_quiet* c:e_iss_tag c:e_iss_stable c:e_iss_credit %u %u %u
@@ -105,6 +126,7 @@ prep -top msm_landing_formal
 cutpoint w:u_dut.rd_data w:u_dut.u_issue.dir_rdata w:u_dut.u_issue.insert_word_r
 # the reader's frees and credits, and the merge choice, where a task does not rest on them
 positions: cutpoint w:u_dut.done_valid w:u_dut.done_slot w:u_dut.u_read.o_reader_credit w:u_dut.u_issue.merge w:u_dut.merge_slot
+single: cutpoint w:u_dut.alloc_valid w:u_dut.alloc_slot w:u_dut.alloc_base w:u_dut.alloc_lines w:u_dut.free_valid
 apart: cutpoint w:u_dut.done_valid w:u_dut.done_slot w:u_dut.u_read.o_reader_credit
 lines: cutpoint w:u_dut.rd_en w:u_dut.done_valid w:u_dut.done_slot w:u_dut.u_read.o_reader_credit w:u_dut.u_issue.merge w:u_dut.merge_slot
 readout: cutpoint w:u_dut.rd_en w:u_dut.u_issue.merge

@@ -738,6 +738,8 @@ module msm_landing_formal
   logic              ok_land_taken;
   logic              ok_land_reader;
   logic [SLOTS-1:0]  slot_landed;
+  logic [LINES-1:0]  arrival_ok;
+  logic [LINES-1:0]  beats_ok;
 
   always_ff @(posedge i_clk) begin
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -837,17 +839,31 @@ module msm_landing_formal
       .o_use1 (head_span_use1)
   );
 
-  // the live slot holding each line
+  // the live slot holding each line, and no line held twice
+  logic [LINES-1:0][SLOTS-1:0]  line_holders;
   logic [LINES-1:0]             line_owned;
   logic [LINES-1:0][SLOT_W-1:0] line_owner;
+  logic                         ok_ring_single;
+
+  always_comb begin
+    ok_ring_single = 1'b1;
+    for (int line = 0; line < LINES; line++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        line_holders[line][slot] = u_check.live_r[slot]
+            && in_span(RING_W'(line), u_check.base_r[slot], u_check.lines_r[slot]);
+      end
+      if ((line_holders[line] & (line_holders[line] - 1'b1)) != '0) begin
+        ok_ring_single = 1'b0;
+      end
+    end
+  end
 
   always_comb begin
     for (int line = 0; line < LINES; line++) begin
       line_owned[line] = 1'b0;
       line_owner[line] = '0;
       for (int slot = 0; slot < SLOTS; slot++) begin
-        if (u_check.live_r[slot]
-            && in_span(RING_W'(line), u_check.base_r[slot], u_check.lines_r[slot])) begin
+        if (line_holders[line][slot]) begin
           line_owned[line] = 1'b1;
           line_owner[line] = SLOT_W'(slot);
         end
@@ -899,8 +915,6 @@ module msm_landing_formal
       end
     end
     // lines: an arrived line is queued or written, never both; a cleared line is empty
-    ok_land_arrival = 1'b1;
-    ok_land_beats = 1'b1;
     ok_land_written = 1'b1;
     for (int line = 0; line < LINES; line++) begin
       automatic logic [SLOT_W-1:0] owner = line_owner[line];
@@ -909,22 +923,20 @@ module msm_landing_formal
              < (RING_W + 1)'(rde_count_r[owner]);
       line_clearing[line] = u_dut.u_write.clear_valid_r &&
           in_span(RING_W'(line), u_dut.u_write.clear_base_r, u_dut.u_write.clear_lines_r);
+      arrival_ok[line] = !line_queued[line];
+      beats_ok[line] = 1'b1;
       if (line_owned[line]) begin
-        if (arrived_r[line] != (line_queued[line] || u_check.landed_r[line])
-            || (line_queued[line] && u_check.landed_r[line])) begin
-          ok_land_arrival = 1'b0;
-        end
-        if (arrived_r[line] != line_arrived[line]) begin
-          ok_land_beats = 1'b0;
-        end
+        arrival_ok[line] = arrived_r[line] == (line_queued[line] || u_check.landed_r[line])
+            && !(line_queued[line] && u_check.landed_r[line]);
+        beats_ok[line] = arrived_r[line] == line_arrived[line];
         if ((!line_clearing[line] && line_written[line] != u_check.landed_r[line])
             || (line_clearing[line] && u_check.landed_r[line])) begin
           ok_land_written = 1'b0;
         end
-      end else if (line_queued[line]) begin
-        ok_land_arrival = 1'b0;
       end
     end
+    ok_land_arrival = &arrival_ok;
+    ok_land_beats = &beats_ok;
     ok_land_clear = !(u_dut.u_write.clear_valid_r
                       && (u_dut.u_write.clear_slot_r != newest || !u_check.live_r[newest]
                           || !slot_requested[newest]
@@ -1166,6 +1178,7 @@ module msm_landing_formal
       h_ring_order : assert (ok_ring_order);
       h_ring_pairs : assert (ok_ring_pairs);
       h_ring_apart : assert (ok_ring_apart);
+      h_ring_single : assert (ok_ring_single);
       h_ring_credit : assert (ok_ring_credit);
       h_order_rows : assert (ok_order_rows);
       h_order_walk : assert (ok_order_walk);
@@ -1182,6 +1195,23 @@ module msm_landing_formal
       h_drain_bound : assert (ok_drain_bound);
       h_drain_step : assert (ok_drain_step);
       h_drain_done : assert (ok_drain_done);
+    end
+  end
+
+  // The two slowest line invariants again in parts, each proved by a task of its own that
+  // assumes the whole invariant in the cycles before.
+  localparam int LINE_PART = LINES / 4;
+
+  always_comb begin
+    if (i_rst_n) begin
+      h_beats_0 : assert (&beats_ok[0*LINE_PART+:LINE_PART]);
+      h_beats_1 : assert (&beats_ok[1*LINE_PART+:LINE_PART]);
+      h_beats_2 : assert (&beats_ok[2*LINE_PART+:LINE_PART]);
+      h_beats_3 : assert (&beats_ok[3*LINE_PART+:LINE_PART]);
+      h_arrival_0 : assert (&arrival_ok[0*LINE_PART+:LINE_PART]);
+      h_arrival_1 : assert (&arrival_ok[1*LINE_PART+:LINE_PART]);
+      h_arrival_2 : assert (&arrival_ok[2*LINE_PART+:LINE_PART]);
+      h_arrival_3 : assert (&arrival_ok[3*LINE_PART+:LINE_PART]);
     end
   end
 

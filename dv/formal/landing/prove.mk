@@ -1,11 +1,8 @@
 # landing buffer and miss merge, at 32 lines and 8 slots
-LANDING_TASKS := slot order credit chain ring pairs apart queue request arrival beats written \
-                 clear taken reader write land bound bmc cover
+LANDING_TASKS := slot order credit chain single ring pairs apart queue request \
+                 arrival0 arrival1 arrival2 arrival3 beats0 beats1 beats2 beats3 written clear \
+                 taken reader write land bound bmc cover
 PROVE_TASKS += $(addprefix landing.,$(LANDING_TASKS))
-
-# the two slowest tasks took 10 and 13 minutes on a loaded machine, so they get twice the
-# time-out of the others
-$(PROVE_BUILD)/landing.arrival/PASS $(PROVE_BUILD)/landing.beats/PASS: PROVE_TIMEOUT := 1800
 
 # Every proof task is unbounded and rests on the others in earlier cycles, and some on
 # helpers of the same cycle ranked below them (see the head of landing.sby). landing.bmc
