@@ -283,7 +283,7 @@ checker bound into the unit testbench, so simulation checks them too.
      - k-induction, Bitwuzla
      - landing slots, reader order and credits at 32 lines
      - unbounded
-   * - ``landing.chain`` to ``landing.land`` (14 tasks), ``landing.bound``
+   * - ``landing.chain`` to ``landing.land`` (21 tasks), ``landing.bound``
      - k-induction, Bitwuzla
      - line ring, line separation, each line written once, no slot read
        before it has landed, at 32 lines
@@ -354,7 +354,13 @@ earlier cycles. Some tasks also assume helpers of the same cycle, which are
 proved by tasks of a lower rank that never rest on them, so the argument over
 time stays sound. The ranks head the task file. Each task cuts the inputs
 that its properties do not rest on and drops the assumptions it does not
-need, which only widens what is proved.
+need, which only widens what is proved. The two slowest invariants, that
+each line has arrived exactly when the read engine has delivered it and that
+an arrived line is queued or written, are proved a quarter of the ring at a
+time (``landing.arrival0`` to ``landing.arrival3`` and ``landing.beats0`` to
+``landing.beats3``). Those tasks also assume, in the same cycle, that no line
+lies in two live slots, stated line by line and proved on its own by
+``landing.single``.
 
 The drain bound (every credit back within 604 cycles of quiet inputs) rests
 on a count of the work left that must fall by at least one in every quiet
