@@ -7,8 +7,8 @@ PROVE_TASKS += $(addprefix landing.,$(LANDING_TASKS))
 # Every proof task is unbounded and rests on the others in earlier cycles, and some on
 # helpers of the same cycle ranked below them (see the head of landing.sby). landing.bmc
 # checks every property again from reset, without the helpers. The induction step of the
-# drain bound (landing.step) has not finished in 20 minutes, so landing.step and
-# landing.drain are left out here and run alone, with
+# drain bound (landing.step) has not finished in 20 minutes with Bitwuzla, nor in 15 with
+# Boolector, so landing.step and landing.drain are left out here and run alone, with
 # make prove PROVE_TASKS="landing.step landing.drain".
 
 # A planted fault in a copy of the tree must make a landing proof fail: the oldest slot
