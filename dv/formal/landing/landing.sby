@@ -2,8 +2,8 @@
 # cycles before (the held assumptions of the wrapper), never those of step and drain, which
 # make prove leaves out. It may also assume, in the same cycle, helpers proved by tasks of
 # a lower rank. Rank 1 assumes none in the same cycle.
-#   1  slot order credit chain single ring queue request written clear taken reader
-#   2  pairs arrival0-3 beats0-3
+#   1  slot order credit chain single ring queue request written clear reader
+#   2  pairs arrival0-3 beats0-3 taken
 #   3  apart
 #   4  write land bound
 #   5  step
@@ -11,7 +11,7 @@
 # The tasks cut inputs that their properties do not rest on (cutpoints) and drop the
 # assumptions they do not need, which only widens what is proved. The arrival and beats
 # invariants are proved a quarter of the lines at a time (h_arrival_0 to 3, h_beats_0 to 3),
-# which together make up h_land_arrival and h_land_beats. Their parts rest on
+# which together make up h_land_arrival and h_land_beats. Their parts and taken rest on
 # h_ring_single, which spells out line by line what h_ring_apart says of pairs of slots.
 
 [tasks]
@@ -63,6 +63,7 @@ read_slang -f landing.f --top msm_landing_formal
 pairs: chformal -assert2assume c:h_ring_chain c:h_ring_order c:h_slot_ring c:h_slot_shape %u %u %u
 beats: chformal -assert2assume c:h_ring_single
 arrival: chformal -assert2assume c:h_ring_single
+taken: chformal -assert2assume c:h_ring_single
 apart: chformal -assert2assume c:h_ring_chain c:h_ring_order c:h_ring_pairs c:h_ring_credit c:h_slot_ring c:h_slot_shape %u %u %u %u %u
 after: chformal -assert2assume c:h_land_* c:h_slot_* c:h_order_* c:h_ring_* %u %u %u c:h_land_lines %d
 step: chformal -assert2assume c:h_drain_bound c:h_drain_done %u
