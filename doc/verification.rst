@@ -358,9 +358,9 @@ need, which only widens what is proved. The two slowest invariants, that
 each line has arrived exactly when the read engine has delivered it and that
 an arrived line is queued or written, are proved a quarter of the ring at a
 time (``landing.arrival0`` to ``landing.arrival3`` and ``landing.beats0`` to
-``landing.beats3``). Those tasks also assume, in the same cycle, that no line
-lies in two live slots, stated line by line and proved on its own by
-``landing.single``.
+``landing.beats3``). Those tasks and ``landing.taken`` also assume, in the
+same cycle, that no line lies in two live slots, stated line by line and
+proved on its own by ``landing.single``.
 
 The drain bound (every credit back within 604 cycles of quiet inputs) rests
 on a count of the work left that must fall by at least one in every quiet
