@@ -177,9 +177,15 @@ proc read_lines {file_name} {
   return $lines
 }
 
+# only the top's section: the estimates of kept modules time their own ports
+# against budgets of their own
 set paths {}
+set in_top 0
 foreach line [read_lines [file join $out_dir estimate.rpt]] {
-  if {[regexp {^Path from (\S+) to (\S+): .*, slack (\S+)$} $line -> from to slack]} {
+  if {[regexp {^Module (\S+):} $line -> module]} {
+    set in_top [expr {$module eq $top}]
+  }
+  if {$in_top && [regexp {^Path from (\S+) to (\S+): .*, slack (\S+)$} $line -> from to slack]} {
     lappend paths [list $slack $from $to]
   }
 }
