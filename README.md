@@ -78,25 +78,29 @@ make pnr         # layout of the reduced build, equivalence check and netlist si
 make ci          # lint, elab, test, prove and mutants: the test command of CI
 ```
 
-`.ci/run` installs the Python packages (numpy, ml-dtypes, softfloatpy) into
-`build/venv` and runs `make ci`, whose checks run side by side. The tests need
+`.ci/run` installs make, g++ and ccache if missing and the Python packages
+(numpy, ml-dtypes, softfloatpy) into `build/venv`, and runs `make ci`. Its
+checks run side by side, the mutants once the tests have passed and beside
+the proofs; each mutant copy is deleted when its row ends, and its log kept
+in `build/mut/logs`. The tests need
 Verilator 5.052, slang and SymbiYosys; the tools of each step and their
 versions are listed in `tools/README.rst`. `make test` includes the top-level
 tests in the event-driven simulator as well as in Verilator.
 
 Outside CI, and run by their own targets: the performance runs on seeds 2
 and 3 (`make perf`; CI runs seed 1 inside `make test`), line and branch
-coverage (`make coverage`), the proofs of mutants m04, m12 and m13 (`make mutants-eqy`), the
+coverage (`make coverage`), the proofs of mutants m04, m12, m13 and m58 (`make mutants-eqy`), the
 planted proof faults p01 to p04 (`make prove-rde-fault`,
 `make prove-merger-fault`, `make prove-landing-fault`), the landing buffer's
 drain-bound tasks, whose induction does not finish
 (`make prove PROVE_TASKS="landing.step landing.drain"`), synthesis and layout.
-Mutants m51, m58 and m59 have no target that kills them and stay out of CI
-(see the known issues).
-A clean `.ci/run` from a fresh clone took 45 minutes on an 8-core machine
-that was also running netlist checks: about 21 for lint, elab, the tests and
-the proofs side by side (the proofs alone 15), and 24 for the 53 mutants
-marked for CI, all killed or waived.
+Mutants m51 and m59 have no target that kills them and stay out of CI
+(see the known issues). `make soak` runs the random tests on many seeds with
+drawn memory, sink and register settings at both sizes (see `dv/README.rst`).
+A clean `.ci/run` from a fresh clone, with `JOBS=4` on an 8-core machine
+that was also running the layout, took 41 minutes; the proofs took 21 of
+them (the longest task, `landing.queue`, 8), and the 53 mutants marked for
+CI were all killed or waived. CI itself runs with one job per core.
 
 ## Measured results
 
@@ -113,7 +117,7 @@ replaces the prediction with the whole credit window.
 | figure | target | default | full credit |
 | --- | --- | --- | --- |
 | read-data bus valid, all rows off-chip, port 0 / port 1 | >= 85% | 95.1% / 95.2% | 95.9% / 95.4% |
-| rows reduced per cycle, 50/50 mix, output never stalled | >= 0.9 | 0.923 | 0.925 |
+| rows reduced per cycle, 50/50 mix, output never stalled | >= 0.9 | 0.922 | 0.923 |
 | off-chip reducer waiting on an unlanded row, all off-chip | <= 10% | 4.3% | 3.9% |
 | off-chip reducer waiting on an unlanded row, 50/50 mix | <= 10% | 2.1% | 1.2% |
 | landing lines in use, all off-chip, mean / peak (no target) | | 977 / 1,000 | 1,007 / 1,020 |
@@ -124,45 +128,55 @@ Verification:
 | figure | target | result | make target |
 | --- | --- | --- | --- |
 | pooled outputs bit-exact against the model | all | every vector of every test | `make test` |
-| lines of `rtl/` covered | 90% | 100.0% (3,037 of 3,037), reduced-size top build | `make coverage` |
-| branches of `rtl/` covered | 90% | 100.0% (1,221 of 1,221), reduced-size top build | `make coverage` |
+| lines of `rtl/` covered | 90% | 100.0% (3,056 of 3,056), reduced-size top build | `make coverage` |
+| branches of `rtl/` covered | 90% | 100.0% (1,238 of 1,238), reduced-size top build | `make coverage` |
 | cover properties reached | all | 23 of 23 | `make coverage` |
 | properties proved unbounded | all listed | ID pool and merger in full; every landing property but the drain bound (see known issues) | `make prove` |
-| planted test bugs killed, proved equivalent or waived | every row | 51 of 59 drawn rows killed, 3 proved equivalent, 2 waived, 3 open; 4 of 4 planted proof faults caught | `make mutants`, `make mutants-eqy` |
+| planted test bugs killed, proved equivalent or waived | every row | 51 of 59 drawn rows killed, 4 proved equivalent, 2 waived, 2 open; 4 of 4 planted proof faults caught | `make mutants`, `make mutants-eqy` |
 
 Synthesis at the ASAP7 slow corner, 2,222 ps (450 MHz), full size
 (`make synth`):
 
 | figure | value |
 | --- | --- |
-| cells | 1,517,908 (239,495 registers) |
+| cells | 1,551,180 (240,071 registers) |
 | area, macros included | 1.18 mm² |
-| worst setup slack, layout estimate | +10 ps, on-chip reducer's INT8 format register into the bias register |
-| worst setup slack, ideal clock and unbuffered nets | −393 ps, on-chip reducer's accumulator operand select into the FP32 adder's first stage |
+| worst setup slack, layout estimate | +30 ps, on-chip reducer's INT8 format register into the bias register |
+| worst setup slack, ideal clock and unbuffered nets | −376 ps, both reducers' accumulator RAM read enable (48 macro pins on one net) |
+
+The layout estimate is the top module's section of
+`build/synth/msm_top/estimate.rpt` (the `FLOW-040` line of the log). In this
+run the report also holds estimates of kept modules against budgets of their
+own ports, and the summary's first line picked one of those (+2 ps, a port
+of the combine stage); the summary now reads the top's section only.
 
 Worst setup slack of each unit under an ideal clock with unbuffered nets
 (`build/synth/msm_top/units.rpt` of the same run):
 
 | unit | slack | worst endpoint |
 | --- | --- | --- |
-| on-chip reducer | −393 ps | accumulator adder, first stage |
-| on-chip tier | −339 ps | row line register |
-| front end | −277 ps | dispatch's pop sequence |
-| off-chip reducer | −275 ps | accumulator RAM read address |
-| merger | −184 ps | FP32 adder, first stage |
-| output | −116 ps | write-data FIFO's fill count, from the host port's `wready` |
-| landing buffer | −68 ps | issue's insert word |
-| status | −21 ps | overflow flags |
-| scheduler | −20 ps | bag queue's fill count |
-| registers | +225 ps | job ring RAM enable |
-| read engine | +402 ps | beat count |
-| placement | +406 ps | metadata stage |
+| on-chip reducer | −376 ps | accumulator RAM read enable (fan-out) |
+| off-chip reducer | −376 ps | accumulator RAM read enable (fan-out) |
+| landing buffer | −195 ps | reader queue's fill count |
+| merger | −177 ps | release multiplier, second stage |
+| front end | −139 ps | row locate's stride product |
+| on-chip tier | −6 ps | reorder buffer's head pointer |
+| scheduler | +80 ps | history index RAM data |
+| output | +108 ps | bitmap line |
+| status | +144 ps | overflow flags |
+| placement | +289 ps | metadata stage |
+| read engine | +296 ps | beat count |
+| registers | +406 ps | ring producer pointer |
 
-Most of the negative figures come from high fan-out nets that layout
-buffers (operand broadcast to 64 lanes, RAM address and enable pins), and
-the estimate of the layout, which buffers them, meets the clock with +10 ps.
-The known issues list the paths under 5% of the period and the one that is
-partly logic depth.
+The previous synthesis, before the FP32 adder's aligner was ordered by the
+exponents and before the fixes to the reorder buffer's full flag, the
+dispatch pop and the FIFO counts, had the on-chip reducer at −393 ps (adder
+first stage), the on-chip tier at −339 ps and the front end at −277 ps. The
+adders' first stage is now off the list, and their second stage (add into
+the leading-zero count) is at −73 to −133 ps. The read enable and address
+of the accumulator RAMs are one net each into 48 macro pins, which layout
+buffers. The known issues list the paths that are logic depth and the paths
+under 5% of the period by the estimate.
 
 Layout of the reduced build (two tier banks and a 16 KB landing buffer, from
 the same RTL, config and constraints), ASAP7 at 450 MHz, WC for setup and BC
@@ -171,110 +185,166 @@ PNR_STAGE=grt`):
 
 | figure | WC | BC |
 | --- | --- | --- |
-| worst setup slack after global route | −130 ps (output ports), +34 ps between registers | +411 ps |
-| worst hold slack after global route | −106 ps | −136 ps (output ports, against the WC tree) |
-| port hold at BC against the clock tree as built | | inputs −261 ps, outputs −46 ps |
-| clock tree insertion delay, skew | 815 to 1,181 ps, 366 ps | 518 to 1,010 ps at the registers |
-| stage reached | global route, 9,679 tracks over capacity on 5,090 gcell edges | |
-| core area, utilization | 1,023,571 µm², 47.7% | |
-| macros, cells (taps and fill left out) | 403, 1,766,949 | |
+| worst setup slack after global route | +0.1 ps | +301 ps |
+| worst hold slack after global route | +34 ps | +13 ps |
+| port hold at BC against the clock tree as built | | inputs −64 ps, outputs +223 ps |
+| clock tree insertion delay, skew | 907 to 938 ps, 31 ps (after the tree is built) | 564 to 691 ps at the registers |
+| stage reached | global route, 13,431 tracks over capacity on 10,626 gcell edges, 4 of them with more wires than free tracks | |
+| core area, utilization | 1,034,692 µm², 47.0% | |
+| macros, cells (taps and fill left out) | 403, 1,731,916 | |
 | router violations | not measured, detailed route not run | |
-| equivalence, netlist after global route against the synthesized one | equivalent, registers paired, in 110 s and 4.7 GB | |
-| equivalence, synthesized netlist against RTL | no answer within 5 GB, see the known issues | |
+| equivalence, netlist after global route against the synthesized one | equivalent, registers paired, in 61 s and 4.6 GB (a first run ran out of the default 5 GB budget, and the rerun had `PNR_EQ_RSS=10`) | |
+| equivalence, synthesized netlist against RTL | not run on this netlist, see the known issues | |
 | simulation of the netlist after global route from X (`make pnr-gatesim`) | control outputs known through reset, `bf16_single_table` passes | |
-| planted netlist faults caught (`make pnr-gatesim-fault`) | 4 of 4 | |
+| planted netlist faults caught (`make pnr-gatesim-fault`) | 2 of 4, the two datapath faults (see the known issues) | |
 
-Synthesis of the reduced build took 9 minutes and the flow 63 minutes to the
-end of global route on 6 to 7 threads (`make pnr-times`). This is the second
-layout attempt, and both miss the clock; the known issues give the failing
-paths and what would fix them.
+Synthesis of the reduced build took 11 minutes and the flow 73 minutes to the
+end of global route on 6 threads (`make pnr-times`), on a machine shared
+with other runs. This is the third layout run, on the current RTL, with the
+config and constraints of the second. Setup and hold now meet at both
+corners against the constraints; the input ports' hold at BC against the
+tree as built and the missing detailed route are what remain (see the known
+issues).
 
 ## Known issues
 
 No test of `make test` fails today. The list below holds what is not built,
 not run, unmet or weaker than it should be.
 
-- Layout (`make pnr`) misses 450 MHz and has not reached a routed block.
-  Two attempts were made. The first, on an earlier RTL, stopped after the
-  clock tree with setup at −1,266 ps (WC) and hold at −1,076 ps. For the
-  second, the offsets fetch registers its address RAM output before the
-  42-bit line add, the ports are timed against a virtual clock with the
-  tree's insertion delay, hold is repaired after the clock tree and setup
-  after global route. On the current RTL that run ends global route with
-  setup at −130 ps at WC on three output ports (`m_axi_host_wdata`,
-  `m_axis_out_tdata`) and +34 ps between registers. Those output paths
-  start at registers that the tree reaches late (1,268 ps against the
-  constraints' 1,100 ps) and carry about 20 hold buffers each, which the
-  output hold check at BC asked for against the WC tree figure. Hold misses
-  by 106 ps at WC into the output write-data FIFO's RAM data pins, where the
-  incremental global route moved wires after the hold repair and no repair
-  follows, and by 136 ps at BC on output ports against the constraints'
-  figure. The clock tree of this run
-  has a skew of 366 ps. A run of the same config on the RTL before the ECC
-  counter change gave −155 ps at WC (one merger multiplier's second stage)
-  and met hold at both corners with a 168 ps skew, so the figures move by
-  about 100 ps between runs. Global route overflows by 9,679 tracks, mostly
-  at the die's left edge, where 5,394 nets cross a band of 2,747 tracks
-  between a macro and the edge. Detailed route was not run: at 1.8 million
-  nets it takes hours beyond the time at hand, so the router's violation
-  count is missing. Fixes for a next attempt: port constraints per corner
-  (or ports timed from a register of the tree), pin placement that spreads
-  the ports along the edges, and a hold repair after the incremental
-  route.
+- Layout (`make pnr`) has not reached a routed block, and fails the input
+  ports' hold at BC against the clock tree as built (−64 ps). Three runs
+  were made. The first, on an earlier RTL, stopped after the clock tree with
+  setup at −1,266 ps (WC) and hold at −1,076 ps. For the second, the offsets
+  fetch registers its address RAM output before the 42-bit line add, the
+  ports are timed against a virtual clock with the tree's insertion delay,
+  hold is repaired after the clock tree and setup after global route; it
+  ended global route at −130 ps (WC) on output ports, with hold at −106 ps
+  (WC) and −136 ps (BC) and a 366 ps skew. The third run, with the same
+  config and constraints on the current RTL (the FP32 adder's aligner, the
+  FIFO, dispatch and reorder-buffer fixes, the host read port's skid and
+  register, the ports gated in reset), meets setup (+0.1 ps at WC) and hold
+  (+34 ps at WC, +13 ps at BC) against the constraints with a 31 ps skew.
+  The setup margin is nil: the worst path runs from the load port's read
+  FIFO to `s_axi_load_rdata`. Global route overflows by 13,431 tracks on
+  10,626 gcell edges, of which 4 have more wires than free tracks (the
+  tightest area is at 141% of what detailed routing can fill, and 0.5% of
+  the die is above 100%). Detailed route was not run: at 1.8 million nets it
+  takes hours beyond the time at hand, so the router's violation count is
+  missing and the figures above rest on global-route parasitics. Fixes for a
+  next attempt: port constraints per corner (or ports timed from a register
+  of the tree), pin placement that spreads the ports along the edges, and a
+  hold repair after the incremental route.
 - The constraints give the port clock one source latency, the tree's
-  insertion delay at WC (1,100 ps). At BC the tree is shorter, so there the
-  output hold check is pessimistic and the input hold check optimistic. The
-  layout summary therefore re-times the ports at BC against the tree as
-  built, and that check fails: inputs by 261 ps and outputs by 46 ps, which
-  the flow's hold repair, working from the constraints, does not see. The
-  unit target `make pnr-unit UNIT=msm_fe_offs` shows the same on one unit
-  (inputs −9 ps at BC) and fails for it, with 0 router violations.
+  insertion delay at WC (1,100 ps). The tree as built is shorter (about
+  900 ps at WC, 564 to 691 ps at BC), so the port checks of the flow are
+  pessimistic for output hold and optimistic for input hold. The layout
+  summary therefore re-times the ports at BC against the tree as built, and
+  that check fails for the inputs by 64 ps (outputs +223 ps), which the
+  flow's hold repair, working from the constraints, does not see. The unit
+  target `make pnr-unit UNIT=msm_fe_offs` shows the same on one unit (inputs
+  −9 ps at BC) and fails for it, with 0 router violations.
 - The equivalence check of the RTL against the flat synthesized netlist
-  (a step of `make pnr`) gives no answer within 5 GB, nor within 10 GB in
-  an earlier attempt. The netlist after global route is proved equal to the
-  synthesized one, so the chain from RTL to layout is open at the first
-  step. Each unit is proved equal to its RTL when synthesized alone (the unit
-  check in `tools/README.rst`, the reducer with its FP32 modules kept whole),
-  but those netlists are not the layout's input: a chain unit by unit needs
-  synthesis for layout to keep the unit borders.
+  (`make pnr-eqcheck-synth`, a step of `make pnr`) gave no answer within
+  5 GB on the previous layout's netlist, nor within 10 GB in an earlier
+  attempt, and was not run on the current one. The netlist after global
+  route is checked against the synthesized one, so the chain from RTL to
+  layout is open at the first step. Each unit is checked against its RTL
+  when synthesized alone (the unit check in `tools/README.rst`, the reducer
+  with its FP32 modules kept whole), but those netlists are not the layout's
+  input: a chain unit by unit needs synthesis for layout to keep the unit
+  borders.
 - The planted netlist faults (`make pnr-gatesim-fault`) are two reset faults
   on control outputs and two datapath faults on bit 20 of lane 0, which seed
-  1 of `bf16_single_table` exercises. A lost reset that reaches no control
-  output and no register read is not seen by the reset check.
+  1 of `bf16_single_table` exercises. On the current netlist only the two
+  datapath faults are caught, and the target fails. The reset faults tie
+  the reset of the interrupt register and of table port 0's `rready`
+  register inactive. Since the ports are closed by `i_rst_n` in reset, their
+  unknown value no longer reaches the outputs there, and after reset both
+  registers load known values from registers that were reset, so the reset
+  check cannot see them. The fault list needs reset faults on
+  registers that hold their value; they were not chosen in time. A lost
+  reset that reaches no control output and no register read is not seen by
+  the reset check.
 - The hold margin of the layout is 15 ps at BC. The flow notes give 0.15 ns
   for a kit timed in nanoseconds at a far longer period, and 15 ps is a
   reading of that for ASAP7 that has not been confirmed. The macros have one Liberty
   view, read at both corners, and the BC library has no A to Y arcs for
   XOR2 and XNOR2, so those arcs are not timed at BC.
-- Synthesis (`make synth`) meets 450 MHz by the layout estimate with less
-  than 111 ps (5% of the period) to spare on four paths: +10 ps and +14 ps
-  from the on-chip reducer's INT8 format register into its bias register,
-  +10 ps through the second stage of the off-chip reducer's accumulator
-  adder (add and leading-zero count), and +11 ps through the second stage of
-  its bias adder. Under an ideal clock with unbuffered nets, the reducers'
-  accumulator path from the operand select (`prod_first_r`, about 250 loads)
-  through the FP32 adder's magnitude compare into its first stage misses by
-  393 ps; it is partly fan-out and partly logic depth (a 31-bit compare that
-  synthesis builds as a chain), and a register on the operand select would
-  cut it. The figures of the estimate move by 10 to 30 ps between syntheses
-  of nearly the same RTL.
+- Synthesis (`make synth`) meets 450 MHz by the layout estimate, with less
+  than 111 ps (5% of the period) to spare on eight paths of the top: +30 to
+  +54 ps on four paths from the on-chip reducer's INT8 format register into
+  its bias register, and +92 to +102 ps from `i_rst_n` through the gate that
+  closes a port in reset to `m_axi_tbl0_rready`, `m_axi_tbl1_rready`,
+  `s_axi_load_bvalid` and `s_axi_load_rvalid`. The reset path takes the
+  input and output budgets of the constraints (30% of the period each). The
+  figures of the estimate move by 10 to 30 ps between syntheses of nearly
+  the same RTL.
+- Under an ideal clock with unbuffered nets, four paths are logic depth and
+  are not restructured: the FP32 multiplier's second stage (about 30 levels
+  of shift decode, shift, normalize and round, −205 ps in the reducers),
+  the FP32 adder's second stage (a 28-bit ripple add into the leading-zero
+  count, −73 to −133 ps), the row locate's 16 by 16 stride product (about
+  35 levels ending in a ripple, −139 ps) and the landing reader queue's fill
+  count behind the reader's pop decision (about 20 levels and a 9-bit
+  ripple, −195 ps). A carry-save form of the row locate product was written
+  and checked on random operands but not merged, for want of a full test
+  run. The accumulator RAMs' read enable and address (−376 ps) are fan-out
+  into 48 macro pins.
 - The FP32 multiplier's hand-written carry-save tree maps to 28% more cells
   than the multiplier that synthesis chose before (2,824 against 2,090
   cells), about 1% of the block's area over 144 multipliers.
 - The landing buffer's drain bound (every credit back within 604 cycles of
   quiet inputs) is not proved: the induction step of its work count did not
-  finish in an 18-minute attempt, and the bounded check of 10 cycles cannot
-  reach it. Every other landing property is proved unbounded at 32 lines and
+  finish in 20 minutes with Bitwuzla, nor in 15 minutes with Boolector after
+  the reader-queue part of the count was regrouped, and the bounded check of
+  10 cycles cannot reach it. Every other landing property is proved unbounded at 32 lines and
   8 slots. The read engine and merger proofs run at 8 IDs and 4 slots only.
   See the verification document, Proofs.
+- Seven landing proof tasks split the arrival and beat invariants by
+  quarters of the ring, and each reads and prepares the whole model again,
+  so the proofs' total CPU time did not fall; their wall time at eight jobs
+  did (the longest task is now about 3.5 minutes, against 15). The
+  line-by-line separation helper (`landing.single`) takes 1.5 to 4 minutes
+  for about 130 state bits.
+- The load port's DECERR priority over a same-cycle SLVERR is tested only in
+  the on-chip tier's unit testbench, and the merger's keeping of both paths'
+  error bits in one cycle only by an assertion: no traffic today sends a
+  partial whose beats carry different error bits.
+- With the table latency spread evenly over 300 to 500 cycles (mean 400),
+  a run outside the suite missed the targets in the default mode: bus use
+  78% and 82%, and 19.5% of cycles waiting on an unlanded row. The targets
+  are stated for a fixed 400-cycle latency, which `make perf` measures.
+- `sched_window` bounds the landing peak from `SCHED_MARGIN` and the longest
+  latency seen. At the reduced size it runs at a 16-cycle latency, because
+  the landing buffer has only 64 slots there, and the two margins give the
+  same peak, so there it checks the bound but not the margin's effect.
+- A row joins a read in flight only when both cover the same number of
+  lines, so rows of tables of different row lengths that share storage no
+  longer merge with each other.
+- The netlist simulation's reset check (`dv/gate/tb_gate_reset.sv`) requires
+  the outputs low from the first edge in reset, while the RTL testbench
+  checks them from the cycle in which `i_rst_n` falls.
+- The seed sweep (`make soak` at both sizes, 905 runs with drawn memory,
+  sink and register settings, and the directed tests on one new seed) ran
+  before the fixes it led to: a shorter row poisoned through a longer read
+  it joined (design review, row 21) and `STATUS.idle` lagging the last
+  completion while landing slots were freed, which the specification now
+  states. Only the directed cases of those two faults were run after the
+  fixes, not the whole sweep. Settings given with `+set` are lost at a
+  test's own mid-test reset.
 - Coverage (`make coverage`) is measured on the reduced-size top-level build,
   because the instrumented full-size model takes too long to compile, and is
   not part of CI: from a clean build it took 24 minutes with two jobs on the
   shared machine. Verilator gives continuous assignments no line points, so
   the line figure counts `always` blocks and functions. The exclusions and
   their reasons are listed in the verification document.
-- Mutants m51, m58 and m59 survive every top-level test and are kept out of
-  CI; both waivers are already used (m14, m26). m04's equivalence proof is
+- Mutants m51 and m59 survive every top-level test and are kept out of CI;
+  both waivers are already used (m14, m26). m51 changes which path the
+  merger favours at the first conflict after reset, and m59 keeps the read
+  engine's latency estimate from being marked known. Neither changes a
+  result, an order or a figure that the specification states: m59 gives the
+  design's figures at a fixed latency, and with a varying latency both stay
+  within the latencies seen, which is all the specification bounds. m04's equivalence proof is
   a SymbiYosys induction on the planted copy rather than an equivalence
   check, because it needs the bag length limit as an assumption; it holds
   for bags of at most 1,024 rows, the specification's limit.
