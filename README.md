@@ -98,8 +98,8 @@ Mutants m51 and m59 have no target that kills them and stay out of CI
 (see the known issues). `make soak` runs the random tests on many seeds with
 drawn memory, sink and register settings at both sizes (see `dv/README.rst`).
 A clean `.ci/run` from a fresh clone of the final code took 23 minutes on
-the 8-core machine with one job per core, with no other heavy run beside
-it; the proofs took 13 of them (the longest task, `landing.queue`, about
+the 8-core machine with one job per core (a reduced-size test run shared
+the machine for its first minutes); the proofs took 13 of them (the longest task, `landing.queue`, about
 10), and the 53 mutants marked for CI were all killed or waived. The run
 left at least 15 GB of the machine's 23 GB free.
 
