@@ -197,7 +197,7 @@ PNR_STAGE=grt`):
 | equivalence, netlist after global route against the synthesized one | equivalent, registers paired, in 61 s and 4.6 GB (a first run ran out of the default 5 GB budget, and the rerun had `PNR_EQ_RSS=10`) | |
 | equivalence, synthesized netlist against RTL | not run on this netlist, see the known issues | |
 | simulation of the netlist after global route from X (`make pnr-gatesim`) | control outputs known through reset, `bf16_single_table` passes | |
-| planted netlist faults caught (`make pnr-gatesim-fault`) | 2 of 4, the two datapath faults (see the known issues) | |
+| planted netlist faults caught (`make pnr-gatesim-fault`) | 3 of 5: the two datapath faults and the reset fault on `CTRL.stop` (see the known issues) | |
 
 Synthesis of the reduced build took 11 minutes and the flow 73 minutes to the
 end of global route on 6 threads (`make pnr-times`), on a machine shared
@@ -254,18 +254,17 @@ not run, unmet or weaker than it should be.
   with its FP32 modules kept whole), but those netlists are not the layout's
   input: a chain unit by unit needs synthesis for layout to keep the unit
   borders.
-- The planted netlist faults (`make pnr-gatesim-fault`) are two reset faults
-  on control outputs and two datapath faults on bit 20 of lane 0, which seed
-  1 of `bf16_single_table` exercises. On the current netlist only the two
-  datapath faults are caught, and the target fails. The reset faults tie
-  the reset of the interrupt register and of table port 0's `rready`
-  register inactive. Since the ports are closed by `i_rst_n` in reset, their
-  unknown value no longer reaches the outputs there, and after reset both
-  registers load known values from registers that were reset, so the reset
-  check cannot see them. The fault list needs reset faults on
-  registers that hold their value; they were not chosen in time. A lost
-  reset that reaches no control output and no register read is not seen by
-  the reset check.
+- The planted netlist faults (`make pnr-gatesim-fault`) are three reset
+  faults and two datapath faults on bit 20 of lane 0, which seed 1 of
+  `bf16_single_table` exercises. On the current netlist the two reset faults
+  on the interrupt register and on table port 0's `rready` register are not
+  caught, and the target fails. Since the ports are closed by `i_rst_n` in
+  reset, those registers' unknown value no longer reaches the outputs there,
+  and after reset both load known values from registers that were reset, so
+  the reset check cannot see them. The third reset fault, on `CTRL.stop`,
+  which holds its value until written, is caught by the `STATUS` read. A
+  lost reset that reaches no control output and no register read is not
+  seen by the reset check.
 - The hold margin of the layout is 15 ps at BC. The flow notes give 0.15 ns
   for a kit timed in nanoseconds at a far longer period, and 15 ps is a
   reading of that for ASAP7 that has not been confirmed. The macros have one Liberty
