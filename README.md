@@ -245,7 +245,7 @@ not run, unmet or weaker than it should be.
   target `make pnr-unit UNIT=msm_fe_offs` shows the same on one unit (inputs
   −9 ps at BC) and fails for it, with 0 router violations.
 - The equivalence check of the RTL against the flat synthesized netlist
-  (`make pnr-eqcheck-synth`, a step of `make pnr`) gave no answer within
+  (a step of `make pnr`, see `tools/README.rst`) gave no answer within
   5 GB on the previous layout's netlist, nor within 10 GB in an earlier
   attempt, and was not run on the current one. The netlist after global
   route is checked against the synthesized one, so the chain from RTL to
