@@ -1503,6 +1503,8 @@ void Env::check_idle() {
   // idle also waits for the landing buffer to free its slots, in issue order
   const uint64_t start = now();
   uint32_t status = read(msm::reg::kStatus);
+  if (status & msm::reg::kStatusIdle) return;
+
   std::string profile;
   uint32_t occupancy = read(msm::reg::kLandOcc);
   uint64_t sampled = now();
@@ -1518,7 +1520,7 @@ void Env::check_idle() {
           std::to_string(host.outstanding()) + ", table ports " + std::to_string(table0.outstanding()) + " and " +
           std::to_string(table1.outstanding()) + ", stream vectors " + std::to_string(sink.pending()) +
           "); landing lines in use meanwhile:" + profile);
-  } else if (now() - start > 8) {
+  } else {
     reporter.note("STATUS.idle rose " + std::to_string(now() - start) + " cycles after the last completion");
   }
 }
