@@ -826,6 +826,46 @@ double Env::setting(const std::string& name, double fallback) const {
   return found == settings_.end() ? fallback : found->second;
 }
 
+uint32_t Env::apply_register_settings(uint32_t ctrl) {
+  if (setting("full_credit", 0) != 0) ctrl |= msm::reg::kCtrlFullCredit;
+  if (!register_settings_due_) return ctrl;
+  register_settings_due_ = false;
+  if (has_setting("merge_window")) {
+    write_checked(msm::reg::kMergeWindow, static_cast<uint32_t>(setting("merge_window", 0)));
+  }
+  if (has_setting("sched_margin")) {
+    write_checked(msm::reg::kSchedMargin, static_cast<uint32_t>(setting("sched_margin", 0)));
+  }
+  return ctrl;
+}
+
+void Env::check_register_settings() {
+  // both counts sit in bits 10:0
+  constexpr uint32_t kCountMask = 0x7FF;
+  std::string held;
+  auto compare = [&](const char* name, uint32_t address, uint32_t mask) {
+    if (!has_setting(name)) return;
+    const uint32_t wanted = static_cast<uint32_t>(setting(name, 0)) & mask;
+    const uint32_t seen = read(address) & mask;
+    held += std::string(held.empty() ? "" : ", ") + name + " " + std::to_string(seen);
+    if (seen != wanted) {
+      error(std::string("setting ") + name + " reads " + std::to_string(seen) + " after reset " +
+            std::to_string(resets_) + ", expected " + std::to_string(wanted));
+    }
+  };
+  compare("merge_window", msm::reg::kMergeWindow, kCountMask);
+  compare("sched_margin", msm::reg::kSchedMargin, kCountMask);
+  if (has_setting("full_credit")) {
+    const uint32_t wanted = setting("full_credit", 0) != 0 ? msm::reg::kCtrlFullCredit : 0;
+    const uint32_t seen = read(msm::reg::kCtrl) & msm::reg::kCtrlFullCredit;
+    held += std::string(held.empty() ? "" : ", ") + "full_credit " + (seen ? "1" : "0");
+    if (seen != wanted) {
+      error("setting full_credit reads " + std::string(seen ? "1" : "0") + " after reset " + std::to_string(resets_));
+    }
+  }
+  if (!held.empty()) reporter.note("settings after reset " + std::to_string(resets_) + ": " + held);
+}
+
 Env::~Env() {
 #if VM_TRACE
   if (trace_) trace_->close();
@@ -919,6 +959,8 @@ bool Env::wait_until(const std::function<bool()>& condition, uint64_t limit, con
 
 void Env::reset_all(uint32_t cycles) {
   in_reset = true;
+  register_settings_due_ = true;
+  ++resets_;
   reset_cycles_ = 0;
   host.reset();
   table0.reset();
@@ -978,8 +1020,11 @@ uint32_t Env::read(uint32_t address, uint8_t* resp) {
 }
 
 uint8_t Env::write_checked(uint32_t address, uint32_t data, uint8_t strobe) {
+  const bool settings_due = address == msm::reg::kCtrl && register_settings_due_;
+  if (address == msm::reg::kCtrl) data = apply_register_settings(data);
   const uint8_t predicted = registers.write(address, data, strobe);
   const uint8_t seen = write(address, data, strobe);
+  if (settings_due && seen == msm::reg::kOkay) check_register_settings();
   if (seen == predicted) return seen;
   if (predicted == msm::reg::kSlvErr && seen == msm::reg::kOkay) {
     // a job may have completed since the consumer index was last read,

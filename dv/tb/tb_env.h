@@ -451,6 +451,7 @@ class Env {
 
   // soak settings given as +set=NAME=VALUE[,NAME=VALUE...]; a traffic knob
   // holds against the test's own choice, the others are read where used
+  // (the register settings by write_checked, see apply_register_settings)
   double setting(const std::string& name, double fallback) const;
   bool has_setting(const std::string& name) const { return settings_.count(name) != 0; }
 
@@ -465,10 +466,17 @@ class Env {
   std::vector<DumpEntry> dump_entries(const msm::JobResult& result);
 
   void parse_settings(const std::string& text);
+  // full_credit joins every CTRL write; MERGE_WINDOW and SCHED_MARGIN are
+  // written before the first CTRL write after each reset, because the reset
+  // returns them to their reset values
+  uint32_t apply_register_settings(uint32_t ctrl);
+  void check_register_settings();
 
   std::unique_ptr<PoolDump> pool_dump_;
   std::map<std::string, double> settings_;
   std::vector<std::function<void()>> traffic_settings_;
+  bool register_settings_due_ = false;
+  uint32_t resets_ = 0;
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vmsm_top> top_;

@@ -12,13 +12,6 @@ using msm::Tier;
 
 void start(Env& env, uint32_t ctrl) {
   env.reset_all();
-  if (env.has_setting("merge_window")) {
-    env.write_checked(msm::reg::kMergeWindow, static_cast<uint32_t>(env.setting("merge_window", 0)));
-  }
-  if (env.has_setting("sched_margin")) {
-    env.write_checked(msm::reg::kSchedMargin, static_cast<uint32_t>(env.setting("sched_margin", 0)));
-  }
-  if (env.setting("full_credit", 0) != 0) ctrl |= msm::reg::kCtrlFullCredit;
   env.write_checked(msm::reg::kCtrl, ctrl);
 }
 
