@@ -623,14 +623,14 @@ tier line ``a / 64``, and beat ``k`` of a burst addresses
 As AXI requires, a burst must not cross a 4 KB boundary, so it has 1 to 64
 beats. The response to a burst that crosses 4 KB is not defined.
 
-A beat whose 64 strobes are all high replaces the line. Any other strobe
-pattern is a read-modify-write of the whole line, in which bytes with strobe
-low keep their contents. A beat with no strobe high changes nothing. The
-write response of a burst is returned after every beat has been written, so
-a read or row read issued after the response sees the new data. Read data of
-one burst returns in order, and bursts are answered in the order accepted,
-independently on the read and write channels. The load port is never starved
-by row reads.
+A beat whose 64 strobes are all high replaces the line without reading it.
+Any other strobe pattern is a read-modify-write of the whole line, in which
+bytes with strobe low keep their contents. A beat with no strobe high neither
+reads nor writes the line. The write response of a burst is returned after
+every beat has been written, so a read or row read issued after the response
+sees the new data. Read data of one burst returns in order, and bursts are
+answered in the order accepted, independently on the read and write channels.
+The load port is never starved by row reads.
 
 .. list-table:: Load-port responses
    :header-rows: 1
@@ -646,9 +646,9 @@ by row reads.
      - those beats are not written and reads return zero data with DECERR;
        the write response is DECERR when any beat was beyond the tier
    * - read of a line with an uncorrectable word
-     - that beat returns the raw stored data with SLVERR
-   * - partial write to a line with an uncorrectable word not fully covered
-       by the strobes
+     - SLVERR on that beat (data as given under ECC)
+   * - write beat whose strobes cover some but not all of the eight bytes of
+       an uncorrectable word
      - the write response is SLVERR (see ECC)
 
 ECC
@@ -656,26 +656,68 @@ ECC
 
 Each 64-bit word of the tier (eight per line) carries its own (72,64) SECDED
 code. The check bits are not visible at the ports. Every read of a line (row
-read, load read or the read of a read-modify-write) checks all eight words.
+read, load read or the read of a read-modify-write) checks all eight words and
+returns each word according to its own state: a clean word as stored, a
+correctable word corrected, and an uncorrectable word with its stored data
+bits, errors included.
 
-A correctable error is corrected in the data returned, the read is counted in
-``ECC_CORR``, the line is recorded in ``ECC_ADDR``, and the corrected line is
-written back through the scrub queue. A line read again before its scrub is
+A read with at least one corrected word counts once in ``ECC_CORR`` and
+records its line in ``ECC_ADDR``. A read with at least one uncorrectable word
+counts once in ``ECC_UNCORR``, so a read of a line holding both counts in
+both. An uncorrectable word poisons the bag of a row read (``ecc_uncorr``).
+On the load port it is reported only by the response, and no ECC event of
+the load port writes an error-log entry.
+
+A row read or load read with a corrected word queues a scrub, which writes the
+line back as it was read: corrected words with their corrected code, clean
+words unchanged, and uncorrectable words with their raw stored data and check
+bits, so they stay detectably bad. A line read again before its scrub is
 written is corrected and counted again. The scrub queue is small, and a scrub
 that finds it full is dropped, so the line keeps its error until a later read
 corrects it and queues a new scrub. The first read of a line after an error
 appears is therefore always corrected and counted, and each later read counts
-only if it comes before a scrub of the line has been written. A load-port write
-to a line cancels every scrub of that line, queued or in flight.
+only if it comes before a scrub of the line has been written.
 
-An uncorrectable error on a row read poisons the row's bag (``ecc_uncorr``).
-Every uncorrectable read is counted in ``ECC_UNCORR``. A scrub or
-read-modify-write writes back any word that was uncorrectable and is not
-fully overwritten with its raw stored data and check bits, so the word stays
-detectably bad. Only a write of all eight bytes of the
-word repairs it. In a partial write the strobed bytes of such a word are
-discarded, while the other words of the line take their strobed bytes and a
-fresh code as usual, a correctable word in its corrected form.
+A load read of a line holding one correctable and one uncorrectable word thus
+returns SLVERR with the correctable word corrected and the uncorrectable word
+as stored, counts once in ``ECC_CORR`` and once in ``ECC_UNCORR``, sets
+``ECC_ADDR`` to the line, and queues a scrub that repairs the correctable word
+and keeps the uncorrectable one.
+
+A scrub never writes data older than a load write. A load-port write to a line
+cancels every scrub of that line whose read came before the write, whether the
+scrub is still between its read and the queue or waiting in the queue. A
+scrub queued by a read after the write is kept.
+
+The outcome of a write beat over a line with errors depends on its strobes.
+
+.. list-table:: Load write beats over a line with errors
+   :header-rows: 1
+   :widths: 16 30 38 16
+
+   * - Strobes
+     - Read of the line
+     - Line afterwards
+     - Response
+   * - all 64 high
+     - none
+     - new data with a fresh code in every word
+     - OKAY
+   * - none high
+     - none, so nothing is counted and no scrub is queued or cancelled
+     - unchanged, errors included
+     - OKAY
+   * - any other pattern
+     - checked and counted like any read, but queues no scrub
+     - clean words, and correctable words once corrected, merged with their
+       strobed bytes under a fresh code; an uncorrectable word with all eight
+       strobes high takes the new data under a fresh code; any other
+       uncorrectable word keeps its raw stored data and check bits, and its
+       strobed bytes are discarded
+     - SLVERR when strobed bytes were discarded, otherwise OKAY
+
+An uncorrectable word whose strobes are all low is therefore kept without an
+error response, and only a write of all eight bytes of the word repairs it.
 
 SRAM contents are unknown after power-up, so software must initialize every
 line it uses with a full-line write before any row read of it.
@@ -1234,7 +1276,7 @@ Concurrent requests
      - job ``j + 1`` may be read and processed while ``j`` drains; vectors and
        completions keep job order
    * - load write, scrub and row read of the same line
-     - a load write cancels every scrub of its line, queued or in flight;
+     - no scrub puts back data older than the write (see ECC);
        row reads and load reads in flight during a load write to the same
        line see old or new data per line, order free; software must not
        overwrite rows that a queued or running job reads
