@@ -3,6 +3,7 @@ module msm_fp_unpack
 (
     input  fmt_e        i_fmt,
     input  logic [31:0] i_bits,
+    input  logic [ 7:0] i_quant,
     input  logic [15:0] i_scale,
     output logic [31:0] o_value
 );
@@ -63,8 +64,8 @@ module msm_fp_unpack
   logic                    product_sign;
   logic [            31:0] quant_value;
 
-  assign quant_sign = i_bits[QUANT_W-1];
-  assign quant_mag = quant_sign ? -i_bits[QUANT_W-1:0] : i_bits[QUANT_W-1:0];
+  assign quant_sign = i_quant[QUANT_W-1];
+  assign quant_mag = quant_sign ? -i_quant : i_quant;
   assign scale_sign = i_scale[15];
   assign scale_exp = i_scale[14:10];
   assign scale_frac = i_scale[9:0];

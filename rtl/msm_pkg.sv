@@ -312,6 +312,30 @@ package msm_pkg;
   // lines that the tier's ecc reports in one cycle, one per read slot at most
   localparam int ECC_EV_W = 2;
 
+  // Terms of the counted events as the units drive them. The status unit
+  // forms the events after its own input, so the block's top holds no logic.
+  typedef struct packed {
+    logic on_busy;
+    logic on_rb_valid;
+    logic off_busy;
+    logic off_rb_valid;
+    logic off_wait;
+    logic on_row_valid;
+    logic on_row_ready;
+    logic off_row_valid;
+    logic off_row_ready;
+    logic bag_done;
+    logic merge_hit;
+    logic [ECC_EV_W-1:0] ecc_corr;
+    logic [ECC_EV_W-1:0] ecc_uncorr;
+    logic tbl0_rvalid;
+    logic tbl0_rready;
+    logic tbl1_rvalid;
+    logic tbl1_rready;
+    logic out_tvalid;
+    logic out_tready;
+  } stat_term_t;
+
   // counted events of one cycle; the ecc fields count lines
   typedef struct packed {
     logic on_busy;

@@ -10,7 +10,6 @@ module msm_reducer
     input  logic   i_pb_ready,
     output pbeat_t o_pb,
     output logic   o_busy,
-    output logic   o_stall,
     output logic   o_idle
 );
 
@@ -131,6 +130,7 @@ module msm_reducer
   msm_fp_unpack u_bias_unpack (
       .i_fmt  (FMT_FP16),
       .i_bits ({16'd0, quant_word[31:16]}),
+      .i_quant('0),
       .i_scale('0),
       .o_value(quant_bias)
   );
@@ -235,13 +235,10 @@ module msm_reducer
     logic [31:0] bits;
     logic [31:0] value;
 
-    always_comb begin
-      unique case (unpack_fmt_r)
-        FMT_FP32: bits = unpack_data_r[(lane%32)*32+:32];
-        FMT_INT8: bits = {24'd0, unpack_data_r[lane*8+:8]};
-        default:  bits = {16'd0, unpack_data_r[lane*16+:16]};
-      endcase
-    end
+    // INT8 elements take their own input, so the format select stays off
+    // the dequantize path
+    assign bits = unpack_fmt_r == FMT_FP32 ? unpack_data_r[(lane%32)*32+:32]
+        : {16'd0, unpack_data_r[lane*16+:16]};
 
     assign lane_valid[lane] = $signed(
         lane_limit
@@ -252,6 +249,7 @@ module msm_reducer
     msm_fp_unpack u_unpack (
         .i_fmt  (unpack_fmt_r),
         .i_bits (bits),
+        .i_quant(unpack_data_r[lane*8+:8]),
         .i_scale(unpack_scale_r),
         .o_value(value)
     );
@@ -419,7 +417,6 @@ module msm_reducer
 
   // status
   assign o_busy  = bank_busy_r != '0;
-  assign o_stall = o_busy && !i_rb_valid;
   assign o_idle  = !in_valid && !replay_r && bank_busy_r == '0 && accum_idle && combine_idle;
 
 `ifndef SYNTHESIS

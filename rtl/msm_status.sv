@@ -5,7 +5,7 @@ module msm_status
     input  logic                        i_rst_n,
     input  sreg_req_t                   i_sreg_req,
     output sreg_rsp_t                   o_sreg_rsp,
-    input  stat_ev_t                    i_ev,
+    input  stat_term_t                  i_term,
     // only the low 32 bits of the line address are visible in ECC_ADDR
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic      [LINE_ADDR_W-1:0] i_ecc_addr,
@@ -52,6 +52,7 @@ module msm_status
   localparam int CNT_INC_W = 2;
 
   // registered inputs
+  stat_ev_t                     ev;
   stat_ev_t                     ev_r;
   logic                         ecc_corr_r;
   logic      [            31:0] ecc_addr_in_r;
@@ -99,6 +100,25 @@ module msm_status
   logic                         rerr_nxt;
   sreg_rsp_t                    rsp_r;
 
+  // events from their terms
+  always_comb begin
+    ev            = '0;
+    ev.on_busy    = i_term.on_busy;
+    ev.on_stall   = i_term.on_busy && !i_term.on_rb_valid;
+    ev.off_busy   = i_term.off_busy;
+    ev.off_stall  = i_term.off_busy && !i_term.off_rb_valid;
+    ev.off_wait   = i_term.off_wait;
+    ev.on_row     = i_term.on_row_valid && i_term.on_row_ready;
+    ev.off_row    = i_term.off_row_valid && i_term.off_row_ready;
+    ev.bag_done   = i_term.bag_done;
+    ev.merge_hit  = i_term.merge_hit;
+    ev.ecc_corr   = i_term.ecc_corr;
+    ev.ecc_uncorr = i_term.ecc_uncorr;
+    ev.tbl0_beat  = i_term.tbl0_rvalid && i_term.tbl0_rready;
+    ev.tbl1_beat  = i_term.tbl1_rvalid && i_term.tbl1_rready;
+    ev.out_stall  = i_term.out_tvalid && !i_term.out_tready;
+  end
+
   // input stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -106,8 +126,8 @@ module msm_status
       ecc_corr_r  <= 1'b0;
       log_valid_r <= '0;
     end else begin
-      ev_r        <= i_ev;
-      ecc_corr_r  <= i_ev.ecc_corr != '0;
+      ev_r        <= ev;
+      ecc_corr_r  <= ev.ecc_corr != '0;
       log_valid_r <= {i_out_log_valid, i_mg_log_valid, i_fe_log_valid};
     end
   end

@@ -204,7 +204,7 @@ module msm_top
   // status
   sreg_req_t sreg_req;
   sreg_rsp_t sreg_rsp;
-  stat_ev_t  ev;
+  stat_term_t stat_term;
   logic [ECC_EV_W-1:0] ecc_corr;
   logic [ECC_EV_W-1:0] ecc_uncorr;
   logic [LINE_ADDR_W-1:0] ecc_addr;
@@ -212,9 +212,7 @@ module msm_top
   logic      merge_hit;
   logic [LND_LINE_W:0] land_lines;
   logic      on_busy;
-  logic      on_stall;
   logic      off_busy;
-  logic      off_stall;
   logic      bag_done;
   logic      fe_log_valid;
   errlog_t   fe_log;
@@ -478,7 +476,6 @@ module msm_top
     .i_pb_ready  (on_pb_ready),
     .o_pb        (on_pb),
     .o_busy      (on_busy),
-    .o_stall     (on_stall),
     .o_idle      (on_red_idle)
   );
 
@@ -492,7 +489,6 @@ module msm_top
     .i_pb_ready  (off_pb_ready),
     .o_pb        (off_pb),
     .o_busy      (off_busy),
-    .o_stall     (off_stall),
     .o_idle      (off_red_idle)
   );
 
@@ -557,23 +553,28 @@ module msm_top
     .o_idle          (output_idle)
   );
 
-  // counted events
+  // counted event terms
   always_comb begin
-    ev = '0;
-    ev.on_busy    = on_busy;
-    ev.on_stall   = on_stall;
-    ev.off_busy   = off_busy;
-    ev.off_stall  = off_stall;
-    ev.off_wait   = off_wait;
-    ev.on_row     = on_row_valid && on_row_ready;
-    ev.off_row    = off_row_valid && off_row_ready;
-    ev.bag_done   = bag_done;
-    ev.merge_hit  = merge_hit;
-    ev.ecc_corr   = ecc_corr;
-    ev.ecc_uncorr = ecc_uncorr;
-    ev.tbl0_beat  = m_axi_tbl0_rvalid && m_axi_tbl0_rready;
-    ev.tbl1_beat  = m_axi_tbl1_rvalid && m_axi_tbl1_rready;
-    ev.out_stall  = m_axis_out_tvalid && !m_axis_out_tready;
+    stat_term               = '0;
+    stat_term.on_busy       = on_busy;
+    stat_term.on_rb_valid   = on_rb_valid;
+    stat_term.off_busy      = off_busy;
+    stat_term.off_rb_valid  = off_rb_valid;
+    stat_term.off_wait      = off_wait;
+    stat_term.on_row_valid  = on_row_valid;
+    stat_term.on_row_ready  = on_row_ready;
+    stat_term.off_row_valid = off_row_valid;
+    stat_term.off_row_ready = off_row_ready;
+    stat_term.bag_done      = bag_done;
+    stat_term.merge_hit     = merge_hit;
+    stat_term.ecc_corr      = ecc_corr;
+    stat_term.ecc_uncorr    = ecc_uncorr;
+    stat_term.tbl0_rvalid   = m_axi_tbl0_rvalid;
+    stat_term.tbl0_rready   = m_axi_tbl0_rready;
+    stat_term.tbl1_rvalid   = m_axi_tbl1_rvalid;
+    stat_term.tbl1_rready   = m_axi_tbl1_rready;
+    stat_term.out_tvalid    = m_axis_out_tvalid;
+    stat_term.out_tready    = m_axis_out_tready;
   end
 
   msm_status u_status (
@@ -581,7 +582,7 @@ module msm_top
     .i_rst_n        (i_rst_n),
     .i_sreg_req     (sreg_req),
     .o_sreg_rsp     (sreg_rsp),
-    .i_ev           (ev),
+    .i_term         (stat_term),
     .i_ecc_addr     (ecc_addr),
     .i_fe_log_valid (fe_log_valid),
     .i_fe_log       (fe_log),
