@@ -90,44 +90,62 @@ def run(binary, test, seed, settings, log, timeout):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--tb", required=True, help="testbench binary")
-    parser.add_argument("--tests", required=True, help="space-separated test names")
+    parser.add_argument("--size", nargs=4, action="append", required=True, metavar=("NAME", "TB", "LOGS", "TESTS"),
+                        help="a build size: its name, testbench binary, log folder and space-separated tests")
     parser.add_argument("--first-seed", type=int, default=1000)
     parser.add_argument("--seeds", type=int, default=20, help="seeds per test")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per run")
-    parser.add_argument("--logs", required=True)
+    parser.add_argument("--budget", type=int, default=0,
+                        help="wall-clock minutes after which no further run starts (0: no limit)")
     parser.add_argument("--plain", action="store_true", help="the test's own settings on every run")
     args = parser.parse_args()
 
-    if not os.access(args.tb, os.X_OK):
-        print(f"FAIL soak: no testbench at {args.tb}")
-        return 1
-    os.makedirs(args.logs, exist_ok=True)
+    for name, binary, logs, _ in args.size:
+        if not os.access(binary, os.X_OK):
+            print(f"FAIL soak: no {name} testbench at {binary}")
+            return 1
+        os.makedirs(logs, exist_ok=True)
+
+    # seed by seed across both sizes, so that a run cut short by the budget
+    # still covers every test at every size
     runs = []
     for seed in range(args.first_seed, args.first_seed + args.seeds):
-        for test in args.tests.split():
-            runs.append((test, seed, "" if args.plain else draw(test, seed)))
+        for name, binary, logs, tests in args.size:
+            for test in tests.split():
+                runs.append((name, binary, logs, test, seed, "" if args.plain else draw(test, seed)))
 
     started = time.time()
-    failures = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {
-            pool.submit(run, args.tb, test, seed, settings, os.path.join(args.logs, f"{test}.{seed}.log"),
-                        args.timeout): (test, seed, settings)
-            for test, seed, settings in runs
-        }
-        for future in concurrent.futures.as_completed(futures):
-            test, seed, settings = futures[future]
-            verdict, reason, elapsed, command = future.result()
-            print(f"{verdict} {test} seed {seed} ({elapsed:.0f} s) {settings}", flush=True)
-            if verdict != "PASS":
-                failures.append((test, seed, reason, command))
+    deadline = started + 60 * args.budget if args.budget else None
+    results = []
 
-    print(f"{len(runs) - len(failures)} passed, {len(failures)} failed, {len(runs)} runs "
-          f"in {time.time() - started:.0f} s")
-    for test, seed, reason, command in sorted(failures):
-        print(f"  {test} seed {seed}: {reason}\n    {command}")
+    def attempt(name, binary, logs, test, seed, settings):
+        if deadline is not None and time.time() >= deadline:
+            return None
+        return run(binary, test, seed, settings, os.path.join(logs, f"{test}.{seed}.log"), args.timeout)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(attempt, *entry): entry for entry in runs}
+        for future in concurrent.futures.as_completed(futures):
+            name, _, _, test, seed, settings = futures[future]
+            outcome = future.result()
+            if outcome is None:
+                continue
+            verdict, reason, elapsed, command = outcome
+            print(f"{verdict} {name} {test} seed {seed} ({elapsed:.0f} s) {settings}", flush=True)
+            results.append((name, test, seed, verdict, reason, command))
+
+    failures = sorted(result for result in results if result[3] != "PASS")
+    skipped = len(runs) - len(results)
+    for name, *_ in args.size:
+        done = [result for result in results if result[0] == name]
+        failed = sum(1 for result in done if result[3] != "PASS")
+        print(f"{name}: {len(done) - failed} passed, {failed} failed")
+    print(f"{len(results) - len(failures)} passed, {len(failures)} failed")
+    print(f"{len(results)} of {len(runs)} runs in {time.time() - started:.0f} s"
+          + (f", {skipped} not started within the {args.budget}-minute budget" if skipped else ""))
+    for name, test, seed, _, reason, command in failures:
+        print(f"  {name} {test} seed {seed}: {reason}\n    {command}")
     return 1 if failures else 0
 
 

@@ -118,24 +118,24 @@ dv-perf: dv-build
 
 # seed soak, outside CI: every random test on SOAK_SEEDS new seeds at both
 # sizes, each run with memory, backpressure, register and error settings
-# drawn from its test and seed (SOAK_PLAIN=1 keeps the tests' own settings)
+# drawn from its test and seed (SOAK_PLAIN=1 keeps the tests' own settings);
+# with SOAK_BUDGET minutes no run starts after that time
 SOAK_FIRST_SEED ?= 1000
 SOAK_SEEDS ?= 20
 SOAK_JOBS ?= 2
 SOAK_PLAIN ?= 0
+SOAK_BUDGET ?= 0
 SOAK_TESTS ?= random_mix random_bf16_sum random_bf16_one_copy random_errors random_reset random_ecc \
 	random_job_stream random_latency
 # the tests whose tables are scaled to the reduced tier
 SOAK_TESTS_REDUCED ?= random_mix random_errors random_reset random_ecc random_job_stream random_latency
-SOAK_ARGS = --first-seed $(SOAK_FIRST_SEED) --seeds $(SOAK_SEEDS) --jobs $(SOAK_JOBS) $(if $(filter 1,$(SOAK_PLAIN)),--plain)
+SOAK_ARGS = --first-seed $(SOAK_FIRST_SEED) --seeds $(SOAK_SEEDS) --jobs $(SOAK_JOBS) --budget $(SOAK_BUDGET) \
+	$(if $(filter 1,$(SOAK_PLAIN)),--plain)
 
 soak: dv-build dv-build-reduced
-	@status=0; \
-	$(PYTHON) $(DV_DIR)/py/soak.py --tb $(DV_BUILD)/obj/tb --tests "$(SOAK_TESTS)" $(SOAK_ARGS) \
-		--logs $(DV_BUILD)/soak || status=1; \
-	$(PYTHON) $(DV_DIR)/py/soak.py --tb $(DV_BUILD_REDUCED)/obj/tb --tests "$(SOAK_TESTS_REDUCED)" $(SOAK_ARGS) \
-		--logs $(DV_BUILD_REDUCED)/soak || status=1; \
-	exit $$status
+	@$(PYTHON) $(DV_DIR)/py/soak.py $(SOAK_ARGS) \
+		--size full $(DV_BUILD)/obj/tb $(DV_BUILD)/soak "$(SOAK_TESTS)" \
+		--size reduced $(DV_BUILD_REDUCED)/obj/tb $(DV_BUILD_REDUCED)/soak "$(SOAK_TESTS_REDUCED)"
 
 dv-clean:
 	rm -rf $(DV_BUILD)
