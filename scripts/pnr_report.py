@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Figures of one layout stage, or the run time of each stage."""
+"""Figures of the unit layouts, of one layout stage, or the run time of each stage."""
 
 import argparse
 import re
@@ -7,15 +7,11 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-
-# ports re-timed at BC on the clock tree as built
-PORT_CORNER = "BC"
-PORT_KEYS = ("insertion_early", "insertion_late", "input_hold_slack", "output_hold_slack")
+FIGURES = ("core_area_um2", "cell_area_um2", "utilization_percent", "macro_count", "cell_count", "unrouted_nets")
 
 SUMMARY_LINE = re.compile(
-    r"^(?P<key>setup_slack|setup_tns|hold_slack|hold_tns|insertion_early|insertion_late|input_hold_slack"
-    r"|output_hold_slack) (?P<corner>\w+) (?P<value>-?\d+(\.\d+)?)$"
-    r"|^(?P<figure>core_area_um2|cell_area_um2|utilization_percent|macro_count|cell_count) (?P<number>\d+(\.\d+)?)$"
+    r"^(?P<key>setup_slack|setup_tns|hold_slack|hold_tns) (?P<corner>\w+) (?P<value>-?\d+(\.\d+)?)$"
+    r"|^(?P<figure>" + "|".join(FIGURES) + r") (?P<number>\d+(\.\d+)?)$"
 )
 
 NUMBER = r"\s*-?[\d.]+\s*"
@@ -26,6 +22,9 @@ DRC_LINES = (
     re.compile(r"^\s+congestion information:.*$"),
     re.compile(rf"^\s+bbox = \({NUMBER},{NUMBER}\) - \({NUMBER},{NUMBER}\) on Layer \S+$"),
 )
+
+VERDICT = re.compile(r"^(?P<verdict>PASS|FAIL) equivalence: (?P<text>.+)$")
+RESOURCES = re.compile(r"^wall time (?P<wall>[\d.]+) s, peak memory (?P<memory>\d+) MB$")
 
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)")
 
@@ -55,10 +54,7 @@ def read_summary(path):
         for key in ("setup_slack", "setup_tns", "hold_slack", "hold_tns"):
             if (key, corner) not in slacks:
                 raise ReportError(f"{path}: no {key} for corner {corner}")
-    for key in PORT_KEYS:
-        if (key, PORT_CORNER) not in slacks:
-            raise ReportError(f"{path}: no {key} for corner {PORT_CORNER}")
-    for figure in ("core_area_um2", "cell_area_um2", "utilization_percent", "macro_count", "cell_count"):
+    for figure in FIGURES:
         if figure not in figures:
             raise ReportError(f"{path}: no {figure}")
     return slacks, figures
@@ -78,43 +74,102 @@ def count_violations(path):
     return count
 
 
+def read_verdict(path):
+    if not path.is_file():
+        raise ReportError(f"missing equivalence result {path}")
+    lines = [line for line in path.read_text().splitlines() if line.strip()]
+    if not lines:
+        raise ReportError(f"{path}: empty")
+    match = VERDICT.match(lines[0])
+    if not match:
+        raise ReportError(f"{path}:1: unparsed line: {lines[0]}")
+    wall = None
+    for number, line in enumerate(lines[1:], 2):
+        resources = RESOURCES.match(line)
+        if not resources:
+            raise ReportError(f"{path}:{number}: unparsed line: {line}")
+        wall = float(resources.group("wall"))
+    return match.group("verdict") == "PASS", match.group("text"), wall
+
+
+def stage_failures(slacks, figures, violations, stage):
+    failures = []
+    if slacks[("setup_slack", "WC")] < 0:
+        failures.append("negative setup slack at WC")
+    if slacks[("hold_slack", "BC")] < 0:
+        failures.append("negative hold slack at BC")
+    for corner, key in (("BC", "setup_slack"), ("WC", "hold_slack")):
+        if slacks[(key, corner)] < 0:
+            failures.append(f"negative {key.split('_')[0]} slack at {corner}")
+    if stage == "finish":
+        if figures["unrouted_nets"]:
+            failures.append(f"{figures['unrouted_nets']:.0f} nets not routed")
+        if violations:
+            failures.append(f"{violations} router violations")
+    else:
+        failures.append(f"no routed layout, because the flow stopped at {stage}")
+    return failures
+
+
 def report_stage(reports, stage):
     stem = STAGE_FILES[stage]
     slacks, figures = read_summary(reports / f"{stem}_summary.rpt")
-    failures = []
+    violations = count_violations(reports / "5_route_drc.rpt") if stage == "finish" else None
 
     print(f"stage {stage}")
     print(f"{'corner':8}{'setup ps':>12}{'setup tns':>14}{'hold ps':>12}{'hold tns':>14}")
     for corner in CORNERS:
         print(f"{corner:8}{slacks[('setup_slack', corner)]:>12.1f}{slacks[('setup_tns', corner)]:>14.1f}"
               f"{slacks[('hold_slack', corner)]:>12.1f}{slacks[('hold_tns', corner)]:>14.1f}")
-        if slacks[("setup_slack", corner)] < 0:
-            failures.append(f"negative setup slack at {corner}")
-        if slacks[("hold_slack", corner)] < 0:
-            failures.append(f"negative hold slack at {corner}")
-
-    print(f"ports at {PORT_CORNER} on the clock tree as built")
-    print(f"  clock insertion delay {slacks[('insertion_early', PORT_CORNER)]:.1f} to "
-          f"{slacks[('insertion_late', PORT_CORNER)]:.1f} ps")
-    print(f"  input hold {slacks[('input_hold_slack', PORT_CORNER)]:.1f} ps")
-    print(f"  output hold {slacks[('output_hold_slack', PORT_CORNER)]:.1f} ps")
-    for key, name in (("input_hold_slack", "input"), ("output_hold_slack", "output")):
-        if slacks[(key, PORT_CORNER)] < 0:
-            failures.append(f"negative {name} port hold slack at {PORT_CORNER} on the clock tree as built")
-
     print(f"core area {figures['core_area_um2']:.0f} um2")
     print(f"cell and macro area {figures['cell_area_um2']:.0f} um2")
     print(f"utilization {figures['utilization_percent']:.1f} %")
     print(f"macros {figures['macro_count']:.0f}")
     print(f"cells {figures['cell_count']:.0f}")
-
-    if stage == "finish":
-        violations = count_violations(reports / "5_route_drc.rpt")
+    if violations is not None:
+        print(f"unrouted nets {figures['unrouted_nets']:.0f}")
         print(f"router violations {violations}")
-        if violations:
-            failures.append(f"{violations} router violations")
-    else:
-        failures.append(f"no router violation count, because the flow stopped at {stage}")
+    return stage_failures(slacks, figures, violations, stage)
+
+
+def unit_paths(root, unit):
+    base = root / unit
+    reports = base / "flow" / "reports" / "asap7" / unit / "base"
+    return reports / "6_final_summary.rpt", reports / "5_route_drc.rpt", base / "eqcheck"
+
+
+def report_units(root, units, kept):
+    header = ("unit", "cells", "area um2", "util %", "macros", "setup WC ps", "hold BC ps",
+              "setup BC ps", "hold WC ps", "unrouted", "DRC", "equivalence")
+    rows = []
+    failures = []
+    for unit in units:
+        summary, drc, eq_dir = unit_paths(root, unit)
+        try:
+            slacks, figures = read_summary(summary)
+            violations = count_violations(drc)
+            checks = ["rtl", "layout"] + [f"rtl-{module}" for module in kept.get(unit, [])]
+            verdicts = []
+            for check in checks:
+                passed, text, wall = read_verdict(eq_dir / check / "result.txt")
+                verdicts.append(passed)
+                if not passed:
+                    failures.append(f"{unit}: equivalence {check}: {text}")
+        except ReportError as error:
+            failures.append(f"{unit}: {error}")
+            rows.append((unit,) + ("missing",) * (len(header) - 1))
+            continue
+        failures += [f"{unit}: {failure}" for failure in stage_failures(slacks, figures, violations, "finish")]
+        verdict = "equivalent" if all(verdicts) else "not proved"
+        rows.append((unit, f"{figures['cell_count']:,.0f}", f"{figures['cell_area_um2']:,.0f}",
+                     f"{figures['utilization_percent']:.1f}", f"{figures['macro_count']:.0f}",
+                     f"{slacks[('setup_slack', 'WC')]:+.1f}", f"{slacks[('hold_slack', 'BC')]:+.1f}",
+                     f"{slacks[('setup_slack', 'BC')]:+.1f}", f"{slacks[('hold_slack', 'WC')]:+.1f}",
+                     f"{figures['unrouted_nets']:.0f}", str(violations), verdict))
+    print("| " + " | ".join(header) + " |")
+    print("|" + " --- |" * len(header))
+    for row in rows:
+        print("| " + " | ".join(row) + " |")
     return failures
 
 
@@ -143,20 +198,30 @@ def report_times(logs, synthesis_log):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--units", nargs="+", help="units laid out under the folder, each in a folder of its name")
+    parser.add_argument("--keep", action="append", default=[], metavar="UNIT=MODULE,..",
+                        help="modules kept whole in a unit, each with an equivalence check of its own")
     parser.add_argument("--stage", choices=sorted(STAGE_FILES))
     parser.add_argument("--times", action="store_true", help="stage run times from the logs instead")
-    parser.add_argument("folder", type=Path, help="reports folder, or logs folder with --times")
+    parser.add_argument("folder", type=Path, help="units folder, reports folder, or logs folder with --times")
     parser.add_argument("synthesis_log", type=Path, nargs="?", help="synthesis log, with --times")
     args = parser.parse_args()
+
+    kept = {}
+    for item in args.keep:
+        unit, _, modules = item.partition("=")
+        kept[unit] = [module for module in modules.split(",") if module]
 
     try:
         if args.times:
             if args.synthesis_log is None:
                 parser.error("--times needs the synthesis log")
             failures = report_times(args.folder, args.synthesis_log)
+        elif args.units:
+            failures = report_units(args.folder, args.units, kept)
         else:
             if args.stage is None:
-                parser.error("give --stage or --times")
+                parser.error("give --units, --stage or --times")
             failures = report_stage(args.folder, args.stage)
     except ReportError as error:
         print(f"FAIL layout report: {error}")
@@ -165,7 +230,8 @@ def main():
     for failure in failures:
         print(f"FAIL layout: {failure}")
     if not failures and not args.times:
-        print("PASS layout: no negative slack at either corner or at the ports, no router violation")
+        print("PASS layout: no negative slack at either corner, every net routed, no router violation"
+              + (", every unit equivalent to its RTL" if args.units else ""))
     return 1 if failures else 0
 
 

@@ -1,5 +1,5 @@
-# layout of one unit on its own, with the block's settings and hooks; the
-# caller names the unit in PNR_UNIT and passes its synthesized netlist
+# layout of one unit on its own; the caller names the unit in PNR_UNIT and
+# passes its synthesized netlist
 
 include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 
