@@ -97,36 +97,33 @@ test-sim-kill: $(POPPY_TB)
 	    { cat $(POPPY_DIR)/kill/summary.txt; echo "first failing test: $$test"; exit 1; }; \
 	done; cat $(POPPY_DIR)/kill/summary.txt
 
-# layout at the reduced size: synthesis with the inner stages kept for the
-# equivalence check, then OpenROAD-flow-scripts running laypnr from the
-# config in syn/pnr, then the report reader, eqcheck and gate-level runs
+# Layout at the reduced size (2 tier banks, 16 KB landing buffer), unit by
+# unit: each unit that msm_top instantiates is synthesized alone with the
+# stages kept, laid out by OpenROAD-flow-scripts running laypnr from
+# syn/pnr/unit.mk and syn/msm_unit.sdc, and its routed netlist checked by
+# eqcheck against its RTL through the synthesized one. The whole reduced
+# netlist is simulated at gate level. The block laid out whole is pnr-block.
 
 PNR_DIR        := $(BUILD)/pnr
-PNR_SYNTH_DIR  := $(PNR_DIR)/synth
-PNR_FLOW_DIR   := $(PNR_DIR)/flow
-PNR_EQ_DIR     := $(PNR_DIR)/eqcheck
-PNR_EQ_SYNTH_DIR  := $(PNR_EQ_DIR)/synth
-PNR_EQ_LAYOUT_DIR := $(PNR_EQ_DIR)/layout
-PNR_SIM_DIR    := $(PNR_DIR)/gatesim
-PNR_CONFIG     := syn/pnr/config.mk
+PNR_UNIT_ROOT  := $(PNR_DIR)/units
+PNR_UNITS      := msm_reducer msm_merger msm_frontend msm_landing msm_onchip msm_placement msm_rde \
+                  msm_sched msm_output msm_status msm_regs
 PNR_PARAMS     := NUM_BANKS=2 LANDING_BYTES=16384
-PNR_CORES      ?= 4
-PNR_NETLIST    := $(PNR_SYNTH_DIR)/msm_top.v
-PNR_VARIANT    := asap7/msm_top_reduced/base
-PNR_RESULTS    := $(PNR_FLOW_DIR)/results/$(PNR_VARIANT)
-PNR_REPORTS    := $(PNR_FLOW_DIR)/reports/$(PNR_VARIANT)
-PNR_LOGS       := $(PNR_FLOW_DIR)/logs/$(PNR_VARIANT)
+PNR_JOBS       ?= 3
+PNR_UNIT_CORES ?= 2
 PNR_RTL        := $(filter %.sv %.v,$(shell cat $(RTL_F) 2>/dev/null))
 
-# the last stage run: finish (routed, filled and extracted), or grt, cts or
-# place for a block too large to route in the time at hand
-PNR_STAGE      ?= finish
-PNR_LAYOUT     := $(or $(word 2,$(subst :, ,$(filter $(PNR_STAGE):%,place:3_place cts:4_cts grt:5_1_grt finish:6_final))),6_final)
-PNR_ROUTED     := $(PNR_RESULTS)/$(PNR_LAYOUT).v
+# each unit's parameters at the reduced size, as msm_top derives them
+pnr_params_msm_frontend := TIER_LINES=4096
+pnr_params_msm_onchip   := NUM_BANKS=2
+pnr_params_msm_landing  := LANDING_BYTES=16384
+pnr_params_msm_rde      := LANDING_BYTES=16384
+pnr_params_msm_sched    := LANDING_BYTES=16384
+pnr_params_msm_regs     := LANDING_BYTES=16384
 
-PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_FLOW_DIR) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
-  SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST))
+# modules kept whole, each checked alone, because the reducer flat has no
+# answer within the equivalence budget
+pnr_keep_msm_reducer := msm_fp32_add msm_fp32_mul msm_fp_unpack
 
 # cell libraries of the slow corner, then the macros, whose file sets no unit
 PNR_LIB_DIR    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -137,17 +134,16 @@ PNR_MACRO_LIBS := $(addprefix $(PNR_LIB_DIR)/,fakeram7_2048x39.lib fakeram7_256x
   fakeregfile_128x64.lib fakeregfile_64x64.lib fakeregfile_32x46.lib)
 PNR_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
 PNR_EQ_LIBS    := $(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)
-PNR_EQ_WALL    ?= 5400
-PNR_EQ_RSS     ?= 5
+PNR_EQ_WALL    ?= 3600
+PNR_EQ_RSS     ?= 4
 PNR_EQ_THREADS ?= 1
 PNR_SIM_TEST   ?= bf16_single_table
 PNR_SIM_SEED   ?= 1
 
-.PHONY: pnr pnr-synth pnr-flow pnr-report pnr-eqcheck pnr-eqcheck-synth pnr-eqcheck-layout pnr-gatesim \
-  pnr-gatesim-reset pnr-gatesim-test pnr-gatesim-fault pnr-times
+.PHONY: pnr pnr-units pnr-report pnr-times pnr-synth pnr-gatesim pnr-gatesim-reset pnr-gatesim-test \
+  pnr-gatesim-fault $(addprefix pnr-unit-,$(PNR_UNITS)) $(addprefix pnr-eqcheck-,$(PNR_UNITS))
 
-# job file pieces shared by both equivalence checks; the budgets hold eqcheck
-# beside a layout run on the same machine
+# job file pieces shared by the equivalence checks
 comma := ,
 PNR_EQ_LIB_LIST = [$(subst ' ','$(comma) ',$(foreach lib,$(PNR_EQ_LIBS),'$(lib)'))]
 PNR_EQ_BUDGETS = echo "report_json: 'report.json'"; echo "log_file: 'eqcheck.log'"; \
@@ -181,11 +177,29 @@ $(if $(6),cp -r $(6) $(1)/in/stages)
 $(call pnr_eq_run,$(1),synthesized netlist,RTL)
 endef
 
+# the synthesized netlist $(2) of top $(3) against the routed netlist $(4),
+# registers and macros paired by name, in folder $(1)
+define eq_layout_run
+rm -rf $(1)
+mkdir -p $(1)/in
+$(call pnr_eq_need,$(2)) && $(call pnr_eq_need,$(4))
+cp $(2) $(1)/in/synth.v
+cp $(4) $(1)/in/routed.v
+{ echo "input_paths: ['in/synth.v', 'in/routed.v']"; \
+  echo "verilog_design1_top: '$(3)'"; \
+  echo "verilog_design2_top: '$(3)'"; \
+  echo "liberty_files: $(PNR_EQ_LIB_LIST)"; \
+  echo "registers: paired"; \
+  echo "clock: ['i_clk']"; \
+  $(PNR_EQ_BUDGETS); } > $(1)/job.yaml
+$(call pnr_eq_run,$(1),routed netlist,synthesized netlist)
+endef
+
 # eqcheck exits 0 only for a proof, 1 for a difference and 2 with no answer
 # within the budget; any other code means that it did not run. The verdict,
 # run time and peak memory go to result.txt beside the job.
 define pnr_eq_run
-cd $(1) && set -o pipefail && $(EQCHECK) --config job.yaml 2>&1 | tee run.log; \
+cd $(1) && set -o pipefail && $(EQCHECK) --config job.yaml > run.log 2>&1; \
   status=$$?; case $$status in \
     0) verdict="PASS equivalence: $(2) equals the $(3)";; \
     1) verdict="FAIL equivalence: $(2) differs from the $(3)";; \
@@ -196,69 +210,199 @@ cd $(1) && set -o pipefail && $(EQCHECK) --config job.yaml 2>&1 | tee run.log; \
     | tee result.txt; exit $$status
 endef
 
-# every check runs, and any one that fails or cannot run fails the target
-pnr: pnr-synth pnr-flow
-	$(MAKE) --no-print-directory -k pnr-report pnr-eqcheck pnr-gatesim pnr-gatesim-fault; status=$$?; \
-	  $(MAKE) --no-print-directory pnr-times; exit $$status
+# the modules of netlist $(1) whose names are in $(2) (keep) or not (drop)
+eq_modules = awk -v names=" $(2) " -v mode=$(3) '/^module /{name = $$2; sub(/\(.*/, "", name); \
+  inside = index(names, " " name " ") > 0; take = (mode == "keep") ? inside : !inside} \
+  take || /^\/\*/ {print} /^endmodule/{take = 0}' $(1)
+
+# every step of every unit runs, side by side, and any one that fails or
+# cannot run fails the target once the gate-level runs have had their turn
+pnr:
+	status=0; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) pnr-units || status=1; \
+	$(MAKE) --no-print-directory pnr-report || status=1; \
+	$(MAKE) --no-print-directory -k pnr-gatesim pnr-gatesim-fault || status=1; \
+	$(MAKE) --no-print-directory pnr-times; exit $$status
+
+pnr-units: $(addprefix pnr-unit-,$(PNR_UNITS))
+
+# one unit: synthesis, layout to the final stage, then the two checks that
+# chain its routed netlist to its RTL
+define pnr_unit_rules
+PNR_UNIT_DIR_$(1)   := $(PNR_UNIT_ROOT)/$(1)
+PNR_UNIT_NET_$(1)   := $(PNR_UNIT_ROOT)/$(1)/synth/$(1).v
+PNR_UNIT_FLOW_$(1)  := $(PNR_UNIT_ROOT)/$(1)/flow
+PNR_UNIT_FINAL_$(1) := $(PNR_UNIT_ROOT)/$(1)/flow/results/asap7/$(1)/base/6_final.v
+
+$$(PNR_UNIT_NET_$(1)): $(filter %.sv %.v,$(shell cat syn/units/$(1).f 2>/dev/null)) syn/units/$(1).f \
+    syn/msm_unit.sdc tools/synth.tcl
+	rm -rf $$(PNR_UNIT_DIR_$(1))/synth
+	mkdir -p $$(PNR_UNIT_DIR_$(1))/synth
+	set -o pipefail; SYNTH_STAGES=$$(abspath $$(PNR_UNIT_DIR_$(1)))/synth/stages SYNTH_KEEP="$(pnr_keep_$(1))" \
+	  /usr/bin/time -f 'Elapsed time: %E' $(GATESYN) tools/synth.tcl $(1) $$(PNR_UNIT_DIR_$(1))/synth \
+	  syn/msm_unit.sdc syn/units/$(1).f $(SYNTH_LIB_DIR) $(PNR_UNIT_CORES) $(pnr_params_$(1)) \
+	  > $$(PNR_UNIT_DIR_$(1))/synth/synth.log 2>&1
+
+# A new netlist starts the layout afresh. Later calls pass the copied netlist
+# with -o, or the flow would redo every stage; the flow's make names its
+# targets relative to its own folder, so -o must too.
+$$(PNR_UNIT_FINAL_$(1)): $$(PNR_UNIT_NET_$(1)) syn/pnr/config.mk syn/pnr/unit.mk
+	if [ ! -e $$(PNR_UNIT_FLOW_$(1))/results/asap7/$(1)/base/1_2_yosys.v ] || \
+	   [ -n "$$$$(find $$? -newer $$(PNR_UNIT_FLOW_$(1))/results/asap7/$(1)/base/1_2_yosys.v)" ]; then \
+	  rm -rf $$(PNR_UNIT_FLOW_$(1)) && mkdir -p $$(PNR_UNIT_FLOW_$(1)) && \
+	  $(call pnr_unit_flow,$(1)) do-yosys-canonicalize do-yosys > $$(PNR_UNIT_DIR_$(1))/flow.log 2>&1; fi
+	$(call pnr_unit_flow,$(1)) -o results/asap7/$(1)/base/1_2_yosys.v -o results/asap7/$(1)/base/1_2_yosys.sdc \
+	  finish >> $$(PNR_UNIT_DIR_$(1))/flow.log 2>&1 || { tail -20 $$(PNR_UNIT_DIR_$(1))/flow.log; exit 1; }
+
+pnr-eqcheck-$(1): $$(PNR_UNIT_FINAL_$(1))
+	status=0; \
+	for module in $(pnr_keep_$(1)); do \
+	  $(MAKE) --no-print-directory pnr-eqcheck-module PNR_EQ_UNIT=$(1) MODULE=$$$$module || status=1; done; \
+	$(MAKE) --no-print-directory pnr-eqcheck-module PNR_EQ_UNIT=$(1) MODULE=$(1) || status=1; \
+	$(MAKE) --no-print-directory pnr-eqcheck-routed PNR_EQ_UNIT=$(1) || status=1; \
+	exit $$$$status
+
+pnr-unit-$(1): pnr-eqcheck-$(1)
+endef
+
+pnr_unit_flow = $(MAKE) --no-print-directory -C $(PNR_UNIT_ROOT)/$(1)/flow -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/pnr/unit.mk) PNR_UNIT=$(1) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_UNIT_CORES) \
+  SYNTH_NETLIST_FILES=$(abspath $(PNR_UNIT_ROOT)/$(1)/synth/$(1).v)
+
+$(foreach unit,$(PNR_UNITS),$(eval $(call pnr_unit_rules,$(unit))))
+
+# The unit against its RTL with its kept modules as black boxes, or one kept
+# module alone, from the unit's synthesized netlist. The stages serve as
+# hints only where nothing is kept, because kept modules have no partner in them.
+PNR_EQ_UNIT      ?=
+PNR_EQ_NET        = $(PNR_UNIT_ROOT)/$(PNR_EQ_UNIT)/synth/$(PNR_EQ_UNIT).v
+PNR_EQ_KEEP       = $(pnr_keep_$(PNR_EQ_UNIT))
+PNR_EQ_IS_UNIT    = $(filter $(PNR_EQ_UNIT),$(MODULE))
+PNR_EQ_CHECK_DIR  = $(PNR_UNIT_ROOT)/$(PNR_EQ_UNIT)/eqcheck/rtl$(if $(PNR_EQ_IS_UNIT),,-$(MODULE))
+PNR_EQ_MODULE_NET = $(PNR_UNIT_ROOT)/$(PNR_EQ_UNIT)/synth/$(if $(PNR_EQ_IS_UNIT),unit_only.v,module_$(MODULE).v)
+
+.PHONY: pnr-eqcheck-module pnr-eqcheck-routed
+
+pnr-eqcheck-module:
+	$(if $(PNR_EQ_IS_UNIT),$(call eq_modules,$(PNR_EQ_NET),$(PNR_EQ_KEEP),drop),$(call eq_modules,$(PNR_EQ_NET),$(MODULE),keep)) \
+	  > $(PNR_EQ_MODULE_NET)
+	$(call eq_rtl_run,$(PNR_EQ_CHECK_DIR),$(MODULE),syn/units/$(PNR_EQ_UNIT).f,$(if $(PNR_EQ_IS_UNIT),\
+	  $(addprefix -G,$(pnr_params_$(PNR_EQ_UNIT))) $(addprefix --blackbox ,$(PNR_EQ_KEEP))),$(PNR_EQ_MODULE_NET),\
+	  $(if $(PNR_EQ_IS_UNIT),$(if $(PNR_EQ_KEEP),,$(PNR_UNIT_ROOT)/$(PNR_EQ_UNIT)/synth/stages)))
+
+# The layout only buffers, resizes and adds tie and clock-tree cells, so every
+# register and macro pairs by name. The flow's copy of its input must be the
+# synthesized netlist, or the two checks would not chain.
+pnr-eqcheck-routed:
+	cmp -s $(PNR_EQ_NET) $(PNR_UNIT_ROOT)/$(PNR_EQ_UNIT)/flow/results/asap7/$(PNR_EQ_UNIT)/base/1_2_yosys.v || \
+	  { echo "FAIL equivalence: the layout of $(PNR_EQ_UNIT) did not start from $(PNR_EQ_NET)"; exit 1; }
+	$(call eq_layout_run,$(PNR_UNIT_ROOT)/$(PNR_EQ_UNIT)/eqcheck/layout,$(PNR_EQ_NET),$(PNR_EQ_UNIT),\
+	  $(PNR_UNIT_ROOT)/$(PNR_EQ_UNIT)/flow/results/asap7/$(PNR_EQ_UNIT)/base/6_final.v)
+
+# every unit's figures in one table; a missing unit, report or verdict fails
+pnr-report:
+	$(PYTHON) scripts/pnr_report.py $(PNR_UNIT_ROOT) --units $(PNR_UNITS) \
+	  $(foreach unit,$(PNR_UNITS),$(if $(pnr_keep_$(unit)),--keep $(unit)=$(subst $(space),$(comma),$(pnr_keep_$(unit)))))
+
+space := $(subst ,, )
+
+pnr-times:
+	status=0; for unit in $(PNR_UNITS); do echo "$$unit"; \
+	  $(PYTHON) scripts/pnr_report.py --times $(PNR_UNIT_ROOT)/$$unit/flow/logs/asap7/$$unit/base \
+	    $(PNR_UNIT_ROOT)/$$unit/synth/synth.log || status=1; done; exit $$status
+
+# the whole reduced block, synthesized for the gate-level runs
+PNR_SYNTH_DIR := $(PNR_DIR)/block/synth
+PNR_NETLIST   := $(PNR_SYNTH_DIR)/msm_top.v
+PNR_SIM_DIR   := $(PNR_DIR)/gatesim
 
 pnr-synth: $(PNR_NETLIST)
 
 $(PNR_NETLIST): $(PNR_RTL) $(RTL_F) syn/msm_top.sdc tools/synth.tcl
 	rm -rf $(PNR_SYNTH_DIR)
 	mkdir -p $(PNR_SYNTH_DIR)
-	set -o pipefail; SYNTH_STAGES=$(PNR_SYNTH_DIR)/stages /usr/bin/time -f 'Elapsed time: %E' $(GATESYN) tools/synth.tcl $(TOP) $(PNR_SYNTH_DIR) \
-	  syn/msm_top.sdc $(RTL_F) $(SYNTH_LIB_DIR) $(SYNTH_THREADS) $(PNR_PARAMS) 2>&1 | tee $(PNR_SYNTH_DIR)/synth.log
-	grep -h 'FLOW-04[0-6]' $(PNR_SYNTH_DIR)/synth.log >> $(PNR_SYNTH_DIR)/summary.rpt || true
+	set -o pipefail; /usr/bin/time -f 'Elapsed time: %E' $(GATESYN) tools/synth.tcl $(TOP) $(PNR_SYNTH_DIR) \
+	  syn/msm_top.sdc $(RTL_F) $(SYNTH_LIB_DIR) $(SYNTH_THREADS) $(PNR_PARAMS) > $(PNR_SYNTH_DIR)/synth.log 2>&1
 
-# a new netlist starts the layout afresh; later calls pass the copied netlist
-# with -o, or the flow would redo every stage. The flow's make names its
-# targets relative to its own folder, so -o must too.
-pnr-flow: $(PNR_NETLIST)
-	if [ ! -e $(PNR_RESULTS)/1_2_yosys.v ] || [ $(PNR_NETLIST) -nt $(PNR_RESULTS)/1_2_yosys.v ]; then \
-	  rm -rf $(PNR_FLOW_DIR) && mkdir -p $(PNR_FLOW_DIR) && \
-	  $(PNR_FLOW) do-yosys-canonicalize do-yosys; fi
-	$(PNR_FLOW) -o results/$(PNR_VARIANT)/1_2_yosys.v -o results/$(PNR_VARIANT)/1_2_yosys.sdc $(PNR_STAGE)
-	$(if $(filter place cts,$(PNR_STAGE)),$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr/stage_report.tcl) \
-	  PNR_REPORT_STAGE=$(PNR_LAYOUT))
+# gate-level runs of the whole synthesized netlist with the kit's cell models
+# and the project's macro models: four-state from unknown values through
+# reset, then the directed test in the two-state harness from random values
+pnr-gatesim: pnr-gatesim-reset pnr-gatesim-test
 
-# the figures of the last stage run; a missing report or an unread line fails
-pnr-report:
-	$(PYTHON) scripts/pnr_report.py --stage $(PNR_STAGE) $(PNR_REPORTS)
+pnr-gatesim-reset: $(PNR_NETLIST)
+	mkdir -p $(PNR_SIM_DIR)
+	set -o pipefail; $(POPPY) sim -nospecify --timescale 1ns/1ps rtl/msm_pkg.sv $(PNR_NETLIST) \
+	  $(PNR_CELL_MODELS) $(shell cat $(MACROS_F)) dv/gate/tb_gate_reset.sv --top tb_gate_reset \
+	  2>&1 | tee $(PNR_SIM_DIR)/reset.log
+	grep -q '^PASS gate reset' $(PNR_SIM_DIR)/reset.log
 
-pnr-times:
-	$(PYTHON) scripts/pnr_report.py --times $(PNR_LOGS) $(PNR_SYNTH_DIR)/synth.log
+$(PNR_SIM_DIR)/obj/tb: $(PNR_NETLIST) $(DV_MODEL_SRC) $(DV_TB_SRC) $(DV_HEADERS)
+	mkdir -p $(PNR_SIM_DIR)
+	$(POPPY) verilate $(DV_VERILATOR_FLAGS) -CFLAGS "$(DV_REDUCED_DEFINES)" -Mdir $(PNR_SIM_DIR)/obj -o tb \
+	  $(PNR_NETLIST) $(PNR_CELL_MODELS) $(shell cat $(MACROS_F)) $(abspath $(DV_TB_SRC) $(DV_MODEL_SRC)) \
+	  > $(PNR_SIM_DIR)/build.log 2>&1 || { tail -40 $(PNR_SIM_DIR)/build.log; exit 1; }
 
-# The routed netlist against the RTL at the reduced size, in two checks that
-# chain through the synthesized netlist. The layout only buffers, resizes and
-# adds tie and clock-tree cells, so the second check pairs every register and
-# macro by name and fits in a few GB, where a check of the routed netlist
-# straight against the RTL does not. It runs only on the flow's own copy of
-# that netlist, or the two would not chain. eqcheck wants its inputs one
-# folder below the folder it runs in, and no links.
-pnr-eqcheck: pnr-eqcheck-layout pnr-eqcheck-synth
+pnr-gatesim-test: $(PNR_SIM_DIR)/obj/tb
+	set -o pipefail; $(PNR_SIM_DIR)/obj/tb +test=$(PNR_SIM_TEST) +seed=$(PNR_SIM_SEED) +verilator+rand+reset+2 \
+	  2>&1 | tee $(PNR_SIM_DIR)/$(PNR_SIM_TEST).log
+	grep -q '^PASS $(PNR_SIM_TEST) ' $(PNR_SIM_DIR)/$(PNR_SIM_TEST).log
 
-# one check at a time, so that both keep within one memory budget
-.NOTPARALLEL: pnr-eqcheck
+# planted faults: each copy of the netlist carries one fault from the list,
+# and the run named for it must end with the testbench's own failing verdict
+# (a build error, a crash or a missing verdict is no catch). The netlist
+# builds of the harness take over 5 GB each, so they run one at a time.
+PNR_FAULT_DIR  := $(PNR_DIR)/fault
+PNR_FAULTS     := dv/gate/faults.txt
+PNR_FAULT_LIST  = $(shell awk '!/^\#/ && $$2 == "$(1)" {print $$1}' $(PNR_FAULTS))
 
-pnr-eqcheck-synth:
-	$(call eq_rtl_run,$(PNR_EQ_SYNTH_DIR),$(TOP),$(RTL_F),$(addprefix -G,$(PNR_PARAMS)),$(PNR_NETLIST),$(PNR_SYNTH_DIR)/stages)
+pnr-gatesim-fault: pnr-gatesim
+	test -n "$(call PNR_FAULT_LIST,reset)" && test -n "$(call PNR_FAULT_LIST,test)" || \
+	  { echo "FAIL planted faults: $(PNR_FAULTS) needs faults for both the reset run and the test"; exit 1; }
+	rm -rf $(PNR_FAULT_DIR)
+	$(PYTHON) scripts/netlist_fault.py --netlist $(PNR_NETLIST) --faults $(PNR_FAULTS) \
+	  --models $(PNR_CELL_MODELS) $(shell cat $(MACROS_F)) --out $(PNR_FAULT_DIR)
+	status=0; \
+	for fault in $(call PNR_FAULT_LIST,reset); do \
+	  $(POPPY) sim -nospecify --timescale 1ns/1ps rtl/msm_pkg.sv $(PNR_FAULT_DIR)/$$fault.v \
+	    $(PNR_CELL_MODELS) $(shell cat $(MACROS_F)) dv/gate/tb_gate_reset.sv --top tb_gate_reset \
+	    > $(PNR_FAULT_DIR)/$$fault.log 2>&1; \
+	  if grep -q '^FAIL gate reset' $(PNR_FAULT_DIR)/$$fault.log; then \
+	    echo "CAUGHT $$fault: FAIL gate reset, $$(grep -m1 -o 'in reset.*\|after reset.*\|register 0x.*' $(PNR_FAULT_DIR)/$$fault.log)"; \
+	  else echo "MISSED $$fault: the reset run gave no failing verdict, see $(PNR_FAULT_DIR)/$$fault.log"; status=1; fi; \
+	done; \
+	for fault in $(call PNR_FAULT_LIST,test); do \
+	  if ! $(POPPY) verilate $(DV_VERILATOR_FLAGS) -CFLAGS "$(DV_REDUCED_DEFINES)" -Mdir $(PNR_FAULT_DIR)/$$fault.obj -o tb \
+	      $(PNR_FAULT_DIR)/$$fault.v $(PNR_CELL_MODELS) $(shell cat $(MACROS_F)) $(abspath $(DV_TB_SRC) $(DV_MODEL_SRC)) \
+	      > $(PNR_FAULT_DIR)/$$fault.build.log 2>&1; then \
+	    echo "MISSED $$fault: the build failed, see $(PNR_FAULT_DIR)/$$fault.build.log"; status=1; continue; fi; \
+	  $(PNR_FAULT_DIR)/$$fault.obj/tb +test=$(PNR_SIM_TEST) +seed=$(PNR_SIM_SEED) +verilator+rand+reset+2 \
+	    > $(PNR_FAULT_DIR)/$$fault.log 2>&1; \
+	  if grep -q '^FAIL $(PNR_SIM_TEST) ' $(PNR_FAULT_DIR)/$$fault.log && \
+	     grep -q 'ERROR @[0-9]*: stream: .* word 0x[0-9a-f]*, expected 0x' $(PNR_FAULT_DIR)/$$fault.log; then \
+	    echo "CAUGHT $$fault: $$(grep -m1 '^FAIL $(PNR_SIM_TEST) ' $(PNR_FAULT_DIR)/$$fault.log), vector data differs from the model"; \
+	  else echo "MISSED $$fault: $(PNR_SIM_TEST) gave no data mismatch, see $(PNR_FAULT_DIR)/$$fault.log"; status=1; fi; \
+	  rm -rf $(PNR_FAULT_DIR)/$$fault.obj; \
+	done; \
+	exit $$status
+# the whole reduced block laid out in one piece to global route, outside
+# make pnr: at 1.7 million cells its detailed route takes hours
+PNR_BLOCK_FLOW_DIR := $(PNR_DIR)/block/flow
+PNR_BLOCK_VARIANT  := asap7/msm_top_reduced/base
+PNR_BLOCK_CORES    ?= 4
 
-pnr-eqcheck-layout:
-	rm -rf $(PNR_EQ_LAYOUT_DIR)
-	mkdir -p $(PNR_EQ_LAYOUT_DIR)/in
-	$(call pnr_eq_need,$(PNR_NETLIST)) && $(call pnr_eq_need,$(PNR_ROUTED))
-	cmp -s $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v || \
-	  { echo "FAIL equivalence: the layout did not start from $(PNR_NETLIST)"; exit 1; }
-	cp $(PNR_NETLIST) $(PNR_EQ_LAYOUT_DIR)/in/synth.v
-	cp $(PNR_ROUTED) $(PNR_EQ_LAYOUT_DIR)/in/routed.v
-	{ echo "input_paths: ['in/synth.v', 'in/routed.v']"; \
-	  echo "verilog_design1_top: '$(TOP)'"; \
-	  echo "verilog_design2_top: '$(TOP)'"; \
-	  echo "liberty_files: $(PNR_EQ_LIB_LIST)"; \
-	  echo "registers: paired"; \
-	  echo "clock: ['i_clk']"; \
-	  $(PNR_EQ_BUDGETS); } > $(PNR_EQ_LAYOUT_DIR)/job.yaml
-	$(call pnr_eq_run,$(PNR_EQ_LAYOUT_DIR),routed netlist,synthesized netlist)
+PNR_BLOCK_FLOW = $(MAKE) --no-print-directory -C $(PNR_BLOCK_FLOW_DIR) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/pnr/block.mk) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_BLOCK_CORES) \
+  SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST))
+
+.PHONY: pnr-block
+
+pnr-block: $(PNR_NETLIST)
+	if [ ! -e $(PNR_BLOCK_FLOW_DIR)/results/$(PNR_BLOCK_VARIANT)/1_2_yosys.v ] || \
+	   [ $(PNR_NETLIST) -nt $(PNR_BLOCK_FLOW_DIR)/results/$(PNR_BLOCK_VARIANT)/1_2_yosys.v ]; then \
+	  rm -rf $(PNR_BLOCK_FLOW_DIR) && mkdir -p $(PNR_BLOCK_FLOW_DIR) && \
+	  $(PNR_BLOCK_FLOW) do-yosys-canonicalize do-yosys; fi
+	$(PNR_BLOCK_FLOW) -o results/$(PNR_BLOCK_VARIANT)/1_2_yosys.v -o results/$(PNR_BLOCK_VARIANT)/1_2_yosys.sdc grt
+	$(PYTHON) scripts/pnr_report.py --stage grt $(PNR_BLOCK_FLOW_DIR)/reports/$(PNR_BLOCK_VARIANT)
 
 # one unit, synthesized on its own with the stages kept, against its RTL: the
 # check that each unit would get once the layout's netlist keeps the units.
@@ -296,97 +440,3 @@ eqcheck-module:
 	$(if $(EQ_MODULE_IS_UNIT),,$(call eq_modules,$(EQ_UNIT_NET),$(MODULE),keep) > $(EQ_MODULE_NET))
 	$(call eq_rtl_run,$(EQ_UNIT_DIR)/$(MODULE),$(MODULE),$(UNIT_F),$(EQ_MODULE_BOXES),$(EQ_MODULE_NET),$(EQ_MODULE_STAGES))
 
-# gate-level runs of the routed netlist with the kit's cell models and the
-# project's macro models: four-state from unknown values through reset, then
-# the directed test in the two-state harness from random register values
-pnr-gatesim: pnr-gatesim-reset pnr-gatesim-test
-
-pnr-gatesim-reset: $(PNR_ROUTED)
-	mkdir -p $(PNR_SIM_DIR)
-	set -o pipefail; $(POPPY) sim -nospecify --timescale 1ns/1ps rtl/msm_pkg.sv $(PNR_ROUTED) \
-	  $(PNR_CELL_MODELS) $(shell cat $(MACROS_F)) dv/gate/tb_gate_reset.sv --top tb_gate_reset \
-	  2>&1 | tee $(PNR_SIM_DIR)/reset.log
-	grep -q '^PASS gate reset' $(PNR_SIM_DIR)/reset.log
-
-$(PNR_SIM_DIR)/obj/tb: $(PNR_ROUTED) $(DV_MODEL_SRC) $(DV_TB_SRC) $(DV_HEADERS)
-	mkdir -p $(PNR_SIM_DIR)
-	$(POPPY) verilate $(DV_VERILATOR_FLAGS) -CFLAGS "$(DV_REDUCED_DEFINES)" -Mdir $(PNR_SIM_DIR)/obj -o tb \
-	  $(PNR_ROUTED) $(PNR_CELL_MODELS) $(shell cat $(MACROS_F)) $(abspath $(DV_TB_SRC) $(DV_MODEL_SRC)) \
-	  > $(PNR_SIM_DIR)/build.log 2>&1 || { tail -40 $(PNR_SIM_DIR)/build.log; exit 1; }
-
-pnr-gatesim-test: $(PNR_SIM_DIR)/obj/tb
-	set -o pipefail; $(PNR_SIM_DIR)/obj/tb +test=$(PNR_SIM_TEST) +seed=$(PNR_SIM_SEED) +verilator+rand+reset+2 \
-	  2>&1 | tee $(PNR_SIM_DIR)/$(PNR_SIM_TEST).log
-	grep -q '^PASS $(PNR_SIM_TEST) ' $(PNR_SIM_DIR)/$(PNR_SIM_TEST).log
-
-# one unit through the layout config of the block, from its own synthesis
-# with the unit constraints to PNR_UNIT_STAGE, then the report reader and the
-# stage times; a short end-to-end run of the flow, its hooks and the reader
-PNR_UNIT_DIR      = $(BUILD)/pnr-unit/$(UNIT)
-PNR_UNIT_SYNTH    = $(PNR_UNIT_DIR)/synth
-PNR_UNIT_FLOW_DIR = $(PNR_UNIT_DIR)/flow
-PNR_UNIT_NETLIST  = $(PNR_UNIT_SYNTH)/$(UNIT).v
-PNR_UNIT_VARIANT  = asap7/$(UNIT)/base
-PNR_UNIT_CORES   ?= 2
-PNR_UNIT_STAGE   ?= finish
-PNR_UNIT_LAYOUT   = $(word 2,$(subst :, ,$(filter $(PNR_UNIT_STAGE):%,place:3_place cts:4_cts grt:5_1_grt finish:6_final)))
-
-PNR_UNIT_FLOW = $(MAKE) --no-print-directory -C $(PNR_UNIT_FLOW_DIR) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(abspath syn/pnr/unit.mk) PNR_UNIT=$(UNIT) OPENROAD_EXE=$(LAYPNR) \
-  NUM_CORES=$(PNR_UNIT_CORES) SYNTH_NETLIST_FILES=$(abspath $(PNR_UNIT_NETLIST))
-
-.PHONY: pnr-unit
-
-pnr-unit:
-	test -n "$(UNIT)" || { echo "make pnr-unit UNIT=<module>"; exit 1; }
-	test -n "$(PNR_UNIT_LAYOUT)" || { echo "PNR_UNIT_STAGE is one of place, cts, grt, finish"; exit 1; }
-	rm -rf $(PNR_UNIT_DIR)
-	mkdir -p $(PNR_UNIT_SYNTH) $(PNR_UNIT_FLOW_DIR)
-	set -o pipefail; /usr/bin/time -f 'Elapsed time: %E' $(GATESYN) tools/synth.tcl $(UNIT) $(PNR_UNIT_SYNTH) \
-	  syn/msm_unit.sdc $(UNIT_F) $(SYNTH_LIB_DIR) $(PNR_UNIT_CORES) 2>&1 | tee $(PNR_UNIT_SYNTH)/synth.log
-	$(PNR_UNIT_FLOW) do-yosys-canonicalize do-yosys
-	$(PNR_UNIT_FLOW) -o results/$(PNR_UNIT_VARIANT)/1_2_yosys.v -o results/$(PNR_UNIT_VARIANT)/1_2_yosys.sdc \
-	  $(PNR_UNIT_STAGE)
-	$(if $(filter place cts,$(PNR_UNIT_STAGE)),$(PNR_UNIT_FLOW) run RUN_SCRIPT=$(abspath syn/pnr/stage_report.tcl) \
-	  PNR_REPORT_STAGE=$(PNR_UNIT_LAYOUT))
-	$(PYTHON) scripts/pnr_report.py --stage $(PNR_UNIT_STAGE) $(PNR_UNIT_FLOW_DIR)/reports/$(PNR_UNIT_VARIANT); \
-	  status=$$?; $(PYTHON) scripts/pnr_report.py --times $(PNR_UNIT_FLOW_DIR)/logs/$(PNR_UNIT_VARIANT) \
-	  $(PNR_UNIT_SYNTH)/synth.log || status=1; exit $$status
-
-# planted faults: each copy of the netlist carries one fault from the list,
-# and the run named for it must end with the testbench's own failing verdict
-# (a build error, a crash or a missing verdict is no catch). The netlist
-# builds of the harness take over 5 GB each, so they run one at a time.
-PNR_FAULT_DIR  := $(PNR_DIR)/fault
-PNR_FAULTS     := dv/gate/faults.txt
-PNR_FAULT_LIST  = $(shell awk '!/^\#/ && $$2 == "$(1)" {print $$1}' $(PNR_FAULTS))
-
-pnr-gatesim-fault: pnr-gatesim
-	test -n "$(call PNR_FAULT_LIST,reset)" && test -n "$(call PNR_FAULT_LIST,test)" || \
-	  { echo "FAIL planted faults: $(PNR_FAULTS) needs faults for both the reset run and the test"; exit 1; }
-	rm -rf $(PNR_FAULT_DIR)
-	$(PYTHON) scripts/netlist_fault.py --netlist $(PNR_ROUTED) --faults $(PNR_FAULTS) \
-	  --models $(PNR_CELL_MODELS) $(shell cat $(MACROS_F)) --out $(PNR_FAULT_DIR)
-	status=0; \
-	for fault in $(call PNR_FAULT_LIST,reset); do \
-	  $(POPPY) sim -nospecify --timescale 1ns/1ps rtl/msm_pkg.sv $(PNR_FAULT_DIR)/$$fault.v \
-	    $(PNR_CELL_MODELS) $(shell cat $(MACROS_F)) dv/gate/tb_gate_reset.sv --top tb_gate_reset \
-	    > $(PNR_FAULT_DIR)/$$fault.log 2>&1; \
-	  if grep -q '^FAIL gate reset' $(PNR_FAULT_DIR)/$$fault.log; then \
-	    echo "CAUGHT $$fault: FAIL gate reset, $$(grep -m1 -o 'in reset.*\|after reset.*\|register 0x.*' $(PNR_FAULT_DIR)/$$fault.log)"; \
-	  else echo "MISSED $$fault: the reset run gave no failing verdict, see $(PNR_FAULT_DIR)/$$fault.log"; status=1; fi; \
-	done; \
-	for fault in $(call PNR_FAULT_LIST,test); do \
-	  if ! $(POPPY) verilate $(DV_VERILATOR_FLAGS) -CFLAGS "$(DV_REDUCED_DEFINES)" -Mdir $(PNR_FAULT_DIR)/$$fault.obj -o tb \
-	      $(PNR_FAULT_DIR)/$$fault.v $(PNR_CELL_MODELS) $(shell cat $(MACROS_F)) $(abspath $(DV_TB_SRC) $(DV_MODEL_SRC)) \
-	      > $(PNR_FAULT_DIR)/$$fault.build.log 2>&1; then \
-	    echo "MISSED $$fault: the build failed, see $(PNR_FAULT_DIR)/$$fault.build.log"; status=1; continue; fi; \
-	  $(PNR_FAULT_DIR)/$$fault.obj/tb +test=$(PNR_SIM_TEST) +seed=$(PNR_SIM_SEED) +verilator+rand+reset+2 \
-	    > $(PNR_FAULT_DIR)/$$fault.log 2>&1; \
-	  if grep -q '^FAIL $(PNR_SIM_TEST) ' $(PNR_FAULT_DIR)/$$fault.log && \
-	     grep -q 'ERROR @[0-9]*: stream: .* word 0x[0-9a-f]*, expected 0x' $(PNR_FAULT_DIR)/$$fault.log; then \
-	    echo "CAUGHT $$fault: $$(grep -m1 '^FAIL $(PNR_SIM_TEST) ' $(PNR_FAULT_DIR)/$$fault.log), vector data differs from the model"; \
-	  else echo "MISSED $$fault: $(PNR_SIM_TEST) gave no data mismatch, see $(PNR_FAULT_DIR)/$$fault.log"; status=1; fi; \
-	  rm -rf $(PNR_FAULT_DIR)/$$fault.obj; \
-	done; \
-	exit $$status
