@@ -265,7 +265,10 @@ pnr-eqcheck-$(1): $$(PNR_UNIT_FINAL_$(1))
 pnr-unit-$(1): pnr-eqcheck-$(1)
 endef
 
-pnr_unit_flow = $(MAKE) --no-print-directory -C $(PNR_UNIT_ROOT)/$(1)/flow -f $(FLOW_HOME)/Makefile \
+# The flow's make runs on its own, one stage after another: under the
+# jobserver of a parallel call it looks for a stage's side products (the
+# .sdc files) before the stage has written them.
+pnr_unit_flow = MAKEFLAGS= make --no-print-directory -C $(PNR_UNIT_ROOT)/$(1)/flow -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/pnr/unit.mk) PNR_UNIT=$(1) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_UNIT_CORES) \
   SYNTH_NETLIST_FILES=$(abspath $(PNR_UNIT_ROOT)/$(1)/synth/$(1).v)
 
