@@ -124,26 +124,32 @@ WordState WordFlips::state() const {
   return flipped == 0 ? WordState::kClean : flipped == 1 ? WordState::kCorrectable : WordState::kUncorrectable;
 }
 
-bool TierImage::write_line(uint32_t line, const uint8_t* data, uint64_t strobe) {
-  if (line >= lines_) return true;
+TierAccess TierImage::write_line(uint32_t line, const uint8_t* data, uint64_t strobe) {
+  TierAccess access;
+  if (line >= lines_ || strobe == 0) return access;
   uint8_t* target = &bytes_[static_cast<size_t>(line) * kLineBytes];
   auto faults = flips_.find(line);
-  bool okay = true;
+
+  // anything short of a whole line reads it first; an uncorrectable word
+  // keeps its raw contents unless all eight of its bytes are written
   uint64_t kept = 0;
-  if (strobe != ~0ull && strobe != 0 && faults != flips_.end()) {
-    for (unsigned w = 0; w < kWordsPerLine; ++w) {
+  if (strobe != ~0ull) {
+    access.read = true;
+    access.corrected = correctable(line);
+    access.uncorrectable = uncorrectable(line);
+    for (unsigned w = 0; w < kWordsPerLine && faults != flips_.end(); ++w) {
       const uint64_t bytes = (strobe >> (8 * w)) & 0xFF;
-      if (faults->second[w].state() == WordState::kUncorrectable && bytes != 0xFF) {
-        kept |= 0xFFull << (8 * w);
-        okay = false;
-      }
+      if (faults->second[w].state() != WordState::kUncorrectable || bytes == 0xFF) continue;
+      kept |= 0xFFull << (8 * w);
+      if (bytes != 0) access.discarded = true;
     }
   }
   for (unsigned i = 0; i < kLineBytes; ++i) {
     if (((strobe & ~kept) >> i) & 1) target[i] = data[i];
   }
+
   // every word but a kept one is written with a fresh code
-  if (strobe != 0 && faults != flips_.end()) {
+  if (faults != flips_.end()) {
     for (unsigned w = 0; w < kWordsPerLine; ++w) {
       if (!((kept >> (8 * w)) & 1)) faults->second[w] = WordFlips{};
     }
@@ -151,7 +157,22 @@ bool TierImage::write_line(uint32_t line, const uint8_t* data, uint64_t strobe) 
   }
   // a partial write to a never-written line leaves the rest unknown
   if (strobe == ~0ull) written_[line] = true;
-  return okay;
+  return access;
+}
+
+TierAccess TierImage::read_line(uint32_t line, uint8_t* data) const {
+  TierAccess access;
+  access.read = true;
+  access.corrected = correctable(line);
+  access.uncorrectable = uncorrectable(line);
+  std::memcpy(data, this->line(line), kLineBytes);
+  auto it = flips_.find(line);
+  if (it == flips_.end()) return access;
+  for (unsigned w = 0; w < kWordsPerLine; ++w) {
+    if (it->second[w].state() != WordState::kUncorrectable) continue;
+    for (unsigned b = 0; b < 8; ++b) data[8 * w + b] ^= static_cast<uint8_t>(it->second[w].data >> (8 * b));
+  }
+  return access;
 }
 
 void TierImage::flip(uint32_t line, unsigned word, unsigned bit) {
@@ -184,15 +205,6 @@ void TierImage::scrub(uint32_t line) {
     left = left || flips.count() != 0;
   }
   if (!left) flips_.erase(it);
-}
-
-void TierImage::raw_line(uint32_t line, uint8_t* data) const {
-  std::memcpy(data, this->line(line), kLineBytes);
-  auto it = flips_.find(line);
-  if (it == flips_.end()) return;
-  for (unsigned w = 0; w < kWordsPerLine; ++w) {
-    for (unsigned b = 0; b < 8; ++b) data[8 * w + b] ^= static_cast<uint8_t>(it->second[w].data >> (8 * b));
-  }
 }
 
 std::vector<uint32_t> TierImage::faulty_lines() const {

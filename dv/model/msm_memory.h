@@ -70,6 +70,15 @@ struct WordFlips {
   WordState state() const;
 };
 
+// what one load-port beat does to its tier line
+struct TierAccess {
+  bool read = false;
+  bool corrected = false;
+  bool uncorrectable = false;
+  // strobed bytes of an uncorrectable word were dropped (SLVERR)
+  bool discarded = false;
+};
+
 // on-chip tier contents as the testbench loaded them, with the code-word
 // errors injected into the stored lines
 class TierImage {
@@ -82,9 +91,9 @@ class TierImage {
     flips_.clear();
   }
   uint32_t lines() const { return lines_; }
-  // a load-port write beat; returns false when an uncorrectable word that the
-  // strobes do not fully cover keeps its stored contents (SLVERR)
-  bool write_line(uint32_t line, const uint8_t* data, uint64_t strobe);
+  // a load-port write beat, or a load read returning each word by its state
+  TierAccess write_line(uint32_t line, const uint8_t* data, uint64_t strobe);
+  TierAccess read_line(uint32_t line, uint8_t* data) const;
   const uint8_t* line(uint32_t line) const { return &bytes_[static_cast<size_t>(line) * kLineBytes]; }
   bool written(uint32_t line) const { return line < lines_ && written_[line]; }
   void invalidate() { std::fill(written_.begin(), written_.end(), false); }
@@ -96,8 +105,6 @@ class TierImage {
   bool uncorrectable(uint32_t line) const { return any_word(line, WordState::kUncorrectable); }
   // the scrub of a line: correctable words rewritten, uncorrectable ones kept
   void scrub(uint32_t line);
-  // data as stored, with the injected data-bit flips
-  void raw_line(uint32_t line, uint8_t* data) const;
   std::vector<uint32_t> faulty_lines() const;
 
  private:

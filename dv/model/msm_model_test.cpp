@@ -323,26 +323,52 @@ void test_tier_ecc() {
   tier.flip(5, 0, 70);
   CHECK_EQ(tier.correctable(5), true);
   CHECK_EQ(tier.uncorrectable(5), false);
+  tier.flip(5, 1, 9);
   tier.flip(5, 3, 1);
   tier.flip(5, 3, 40);
   CHECK_EQ(tier.uncorrectable(5), true);
-  uint8_t raw[64];
-  tier.raw_line(5, raw);
-  CHECK_EQ(raw[24], uint8_t{24 ^ 0x02});
-  CHECK_EQ(raw[29], uint8_t{29 ^ 0x01});
-  CHECK_EQ(raw[0], uint8_t{0});
+  // a read returns each word by its own state: corrected, or raw when uncorrectable
+  uint8_t read[64];
+  const msm::TierAccess mixed = tier.read_line(5, read);
+  CHECK_EQ(mixed.corrected, true);
+  CHECK_EQ(mixed.uncorrectable, true);
+  CHECK_EQ(read[24], uint8_t{24 ^ 0x02});
+  CHECK_EQ(read[29], uint8_t{29 ^ 0x01});
+  CHECK_EQ(read[9], uint8_t{9});
+  CHECK_EQ(read[0], uint8_t{0});
   tier.scrub(5);
   CHECK_EQ(tier.correctable(5), false);
   CHECK_EQ(tier.flips(5, 3).count(), 2u);
-  // a strobe short of word 3 keeps it, one covering it repairs it
+
+  // a strobe short of word 3 keeps it, one covering it repairs it, and none
+  // on it keeps it without an error
   uint8_t data[64];
   std::memset(data, 0xEE, sizeof data);
-  CHECK_EQ(tier.write_line(5, data, 0xFull << 24 | 0x1ull << 8), false);
+  const msm::TierAccess none = tier.write_line(5, data, 0);
+  CHECK_EQ(none.read, false);
+  CHECK_EQ(tier.line(5)[0], uint8_t{0});
+  const msm::TierAccess short_of = tier.write_line(5, data, 0xFull << 24 | 0x1ull << 8);
+  CHECK_EQ(short_of.read, true);
+  CHECK_EQ(short_of.uncorrectable, true);
+  CHECK_EQ(short_of.discarded, true);
   CHECK_EQ(tier.line(5)[24], uint8_t{24});
   CHECK_EQ(tier.line(5)[8], uint8_t{0xEE});
   CHECK_EQ(tier.uncorrectable(5), true);
-  CHECK_EQ(tier.write_line(5, data, 0xFFull << 24), true);
+  const msm::TierAccess beside = tier.write_line(5, data, 0xFFull << 32);
+  CHECK_EQ(beside.discarded, false);
+  CHECK_EQ(tier.line(5)[32], uint8_t{0xEE});
+  CHECK_EQ(tier.flips(5, 3).count(), 2u);
+  CHECK_EQ(tier.write_line(5, data, 0xFFull << 24).discarded, false);
   CHECK_EQ(tier.line(5)[24], uint8_t{0xEE});
+  CHECK_EQ(tier.faulty_lines().empty(), true);
+
+  // a corrected word under a partial write is merged in its corrected form
+  tier.flip(5, 2, 17);
+  const msm::TierAccess corrected = tier.write_line(5, data, 0x1ull << 16);
+  CHECK_EQ(corrected.corrected, true);
+  CHECK_EQ(corrected.discarded, false);
+  CHECK_EQ(tier.line(5)[16], uint8_t{0xEE});
+  CHECK_EQ(tier.line(5)[18], uint8_t{18});
   CHECK_EQ(tier.faulty_lines().empty(), true);
 }
 

@@ -1094,7 +1094,7 @@ uint8_t Env::note_load_write(const LoadDriver::Burst& burst) {
     return msm::reg::kSlvErr;
   }
   bool beyond = false;
-  bool kept = false;
+  bool discarded = false;
   for (uint32_t beat = 0; beat < burst.beats; ++beat) {
     const uint64_t line = (burst.address & ~63ull) / 64 + beat;
     if (line >= tier_lines) {
@@ -1102,13 +1102,12 @@ uint8_t Env::note_load_write(const LoadDriver::Burst& burst) {
       continue;
     }
     const uint32_t tier_line = static_cast<uint32_t>(line);
-    const uint64_t strobe = burst.strobes[beat];
-    // the read of a read-modify-write is checked like any other
-    if (strobe != ~0ull && strobe != 0) note_tier_read(tier_line);
-    if (!tier.write_line(tier_line, burst.data[beat].data(), strobe)) kept = true;
+    const msm::TierAccess access = tier.write_line(tier_line, burst.data[beat].data(), burst.strobes[beat]);
+    note_tier_access(tier_line, access);
     if (!tier.correctable(tier_line)) ecc_unread.erase(tier_line);
+    discarded = discarded || access.discarded;
   }
-  const uint8_t expected = beyond ? msm::reg::kDecErr : kept ? msm::reg::kSlvErr : msm::reg::kOkay;
+  const uint8_t expected = beyond ? msm::reg::kDecErr : discarded ? msm::reg::kSlvErr : msm::reg::kOkay;
   if (burst.resp != expected) {
     std::snprintf(text, sizeof text, "load write id 0x%02x at 0x%x: response %u, expected %u", burst.id,
                   burst.address, burst.resp, expected);
@@ -1126,21 +1125,19 @@ void Env::check_load_read(const LoadDriver::Burst& burst) {
   for (uint32_t beat = 0; beat < burst.beats; ++beat) {
     const uint64_t line = (burst.address & ~63ull) / 64 + beat;
     const bool inside = line < tier_lines;
-    const bool uncorrectable = inside && tier.uncorrectable(static_cast<uint32_t>(line));
-    const uint8_t expected_resp = !inside ? msm::reg::kDecErr : uncorrectable ? msm::reg::kSlvErr : msm::reg::kOkay;
+    Line expected{};
+    msm::TierAccess access;
+    if (inside) {
+      access = tier.read_line(static_cast<uint32_t>(line), expected.data());
+      note_tier_access(static_cast<uint32_t>(line), access);
+    }
+    const uint8_t expected_resp =
+        !inside ? msm::reg::kDecErr : access.uncorrectable ? msm::reg::kSlvErr : msm::reg::kOkay;
     if (burst.beat_resp[beat] != expected_resp) {
       std::snprintf(text, sizeof text, "load read id 0x%02x line %llu: resp %u, expected %u", burst.id,
                     static_cast<unsigned long long>(line), burst.beat_resp[beat], expected_resp);
       error(text);
     }
-    // an uncorrectable line returns its data as stored
-    Line expected{};
-    if (uncorrectable) {
-      tier.raw_line(static_cast<uint32_t>(line), expected.data());
-    } else if (inside) {
-      std::memcpy(expected.data(), tier.line(static_cast<uint32_t>(line)), 64);
-    }
-    if (inside) note_tier_read(static_cast<uint32_t>(line));
     if (std::memcmp(burst.data[beat].data(), expected.data(), 64) != 0) {
       std::snprintf(text, sizeof text, "load read id 0x%02x beat %u (line %llu): data differs from what was written",
                     burst.id, beat, static_cast<unsigned long long>(line));
@@ -1160,8 +1157,17 @@ void Env::inject_ecc(uint32_t line, unsigned word, unsigned bit) {
 }
 
 void Env::note_tier_read(uint32_t line, uint32_t reads) {
-  if (tier.uncorrectable(line)) expected_ecc_uncorr += reads;
-  if (!tier.correctable(line)) return;
+  msm::TierAccess access;
+  access.read = true;
+  access.corrected = tier.correctable(line);
+  access.uncorrectable = tier.uncorrectable(line);
+  note_tier_access(line, access, reads);
+}
+
+void Env::note_tier_access(uint32_t line, const msm::TierAccess& access, uint32_t reads) {
+  if (!access.read) return;
+  if (access.uncorrectable) expected_ecc_uncorr += reads;
+  if (!access.corrected) return;
   ecc_corr_max += reads;
   if (ecc_unread.erase(line)) {
     ++ecc_corr_min;

@@ -377,6 +377,8 @@ class Env {
   // on-chip tier errors injected through the backdoor and the counters they move
   void inject_ecc(uint32_t line, unsigned word, unsigned bit);
   void note_tier_read(uint32_t line, uint32_t reads = 1);
+  // a load-port beat's read as the model gives it, before the beat's write
+  void note_tier_access(uint32_t line, const msm::TierAccess& access, uint32_t reads = 1);
   // stored line against the image, its injected errors and, with scrubbed,
   // its correctable words rewritten
   bool stored_line_matches(uint32_t line, bool scrubbed);

@@ -25,11 +25,35 @@ uint32_t row_line(Env& env, const msm::MapEntry& entry, uint32_t row, uint32_t o
   return static_cast<uint32_t>(lookup.line) + offset;
 }
 
-void inject_double(Env& env, uint32_t line, unsigned word) {
-  const unsigned first = env.random().below(msm::kCodeBits);
-  const unsigned second = (first + 1 + env.random().below(msm::kCodeBits - 1)) % msm::kCodeBits;
+// two bits of a word; with bits = 64 both are data bits, so a raw read shows them
+void inject_double(Env& env, uint32_t line, unsigned word, unsigned bits = msm::kCodeBits) {
+  const unsigned first = env.random().below(bits);
+  const unsigned second = (first + 1 + env.random().below(bits - 1)) % bits;
   env.inject_ecc(line, word, first);
   env.inject_ecc(line, word, second);
+}
+
+// a load read of consecutive lines, checked beat by beat against the model
+void read_back(Env& env, uint32_t first_line, uint32_t beats) {
+  LoadDriver::Burst burst;
+  burst.id = env.random().below(256);
+  burst.address = first_line * 64;
+  burst.beats = beats;
+  env.load.start(&burst);
+  env.wait_until([&] { return burst.done; }, 20000, "load read");
+  env.check_load_read(burst);
+}
+
+Line random_line(Env& env) {
+  Line data;
+  for (auto& byte : data) byte = static_cast<uint8_t>(env.random().next());
+  return data;
+}
+
+// strobes of one word: none, some but not all, or all eight bytes
+uint64_t word_strobes(Env& env, unsigned word, unsigned bytes) {
+  const uint64_t some = env.random().range(1, 254);
+  return (bytes == 0 ? 0 : bytes == 8 ? 0xFFull : some) << (8 * word);
 }
 
 std::vector<uint32_t> bag_without(Env& env, const std::vector<uint32_t>& rows, uint32_t length,
@@ -336,6 +360,258 @@ void test_ecc_scrub_write(Env& env) {
   std::printf("  %u of 16 racing reads saw the old line\n", raced);
 }
 
+// eight lines with a single-bit error each are read through the load port and
+// written with full, partial and zero strobes, the writes started from 8
+// cycles ahead of the reads to 3 behind; a read that finds the error queues a
+// scrub, so some writes land while the scrub of their line waits, and no scrub
+// may put the read's data back over a write
+void test_ecc_scrub_write_lines(Env& env) {
+  Bench bench(env);
+  const msm::MapEntry entry = bench.place(62, 128, {{24, Tier::kOnChip}});
+  bench.work.flush_tier();
+  const uint64_t patterns[] = {~0ull, 0x00000000FFFFFFFFull, 0x5AA5C33C0FF00FF0ull, 0};
+  uint32_t after_read = 0;
+  uint32_t ahead = 0;
+  for (uint32_t round = 0; round < 12; ++round) {
+    std::vector<uint32_t> lines;
+    for (uint32_t k = 0; k < 8; ++k) lines.push_back(row_line(env, entry, 2 * round + k / 4, k % 4));
+    for (uint32_t line : lines) env.inject_ecc(line, env.random().below(8), env.random().below(msm::kCodeBits));
+
+    std::vector<LoadDriver::Burst> reads(8);
+    std::vector<LoadDriver::Burst> writes(8);
+    for (uint32_t k = 0; k < 8; ++k) {
+      reads[k].id = env.random().below(256);
+      reads[k].address = lines[k] * 64;
+      writes[k].write = true;
+      writes[k].id = env.random().below(256);
+      writes[k].address = lines[k] * 64;
+      writes[k].data.push_back(random_line(env));
+      writes[k].strobes.push_back(patterns[(round + k) % 4]);
+    }
+    // the backdoor shows each cycle whether a scrub has written the read's
+    // data back, which tells the writes that landed ahead of their scrub
+    std::vector<bool> scrubbed(8, false);
+    auto watch = [&] {
+      for (uint32_t k = 0; k < 8; ++k) {
+        if (!writes[k].done && env.stored_line_matches(lines[k], true)) scrubbed[k] = true;
+      }
+    };
+    // writes take longer through the port than reads, so they start first
+    // in most rounds and the two streams cross somewhere in the eight lines
+    auto& first = round < 8 ? writes : reads;
+    auto& second = round < 8 ? reads : writes;
+    for (auto& burst : first) env.load.start(&burst);
+    for (uint32_t cycle = 0; cycle < (round < 8 ? 8 - round : round - 8); ++cycle) {
+      watch();
+      env.run(1);
+    }
+    for (auto& burst : second) env.load.start(&burst);
+    env.wait_until(
+        [&] {
+          watch();
+          return std::all_of(reads.begin(), reads.end(), [](const auto& read) { return read.done; }) &&
+                 std::all_of(writes.begin(), writes.end(), [](const auto& write) { return write.done; });
+        },
+        20000, "load reads and writes");
+
+    // each read saw its line before or after the write; the model takes the
+    // two in that order, so the counters follow the order seen
+    for (uint32_t k = 0; k < 8; ++k) {
+      Line before;
+      env.tier.read_line(lines[k], before.data());
+      Line after = before;
+      const uint64_t strobe = writes[k].strobes[0];
+      for (unsigned i = 0; i < 64; ++i) {
+        if ((strobe >> i) & 1) after[i] = writes[k].data[0][i];
+      }
+      const bool saw_new = after != before && reads[k].data.size() == 1 && reads[k].data[0] == after;
+      if (saw_new) {
+        env.note_load_write(writes[k]);
+        env.check_load_read(reads[k]);
+      } else {
+        env.check_load_read(reads[k]);
+        env.note_load_write(writes[k]);
+      }
+      after_read += !saw_new && strobe != 0;
+      ahead += !saw_new && strobe != 0 && !scrubbed[k];
+    }
+
+    // a late scrub would put the read's data back
+    env.run(300);
+    for (uint32_t k = 0; k < 8; ++k) {
+      if (writes[k].strobes[0] != 0 && !env.stored_line_matches(lines[k], false)) {
+        env.error("line " + std::to_string(lines[k]) + " differs from its write");
+      }
+    }
+    env.settle_scrubs(false);
+    read_back(env, lines[0], 8);
+    env.settle_scrubs(false);
+    env.check_counters();
+  }
+
+  // every row read by a bag, exact and never poisoned
+  Bags bags;
+  for (uint32_t s = 0; s < 6; ++s) bags.push_back({{4 * s, 4 * s + 3, 4 * s + 1, 4 * s + 2}});
+  bench.run(0x620, {TableUse{62}}, bags);
+  for (const auto& vector : env.jobs.back()->result.vectors) {
+    if (vector.poison) env.error("test construction: a written row poisoned");
+  }
+  std::printf("  %u of 72 writes landed after their line's read, %u of them before any scrub of it\n", after_read,
+              ahead);
+}
+
+// a load read of a line with one correctable and one uncorrectable word: SLVERR,
+// the one word corrected and the other as stored, one count in each counter,
+// ECC_ADDR set, nothing logged, and a scrub that repairs only the correctable
+// word; then a burst over a clean, a mixed, a correctable and an uncorrectable
+// line, each beat answered by its own line
+void test_ecc_mixed_load_read(Env& env) {
+  Bench bench(env);
+  const msm::MapEntry entry = bench.place(52, 128, {{16, Tier::kOnChip}, {8, Tier::kOffChip}});
+  bench.work.flush_tier();
+  std::set<std::pair<uint32_t, uint32_t>> bad;
+  for (uint32_t round = 0; round < 4; ++round) {
+    const uint32_t row = 3 * round;
+    const uint32_t first = row_line(env, entry, row, 0);
+    const unsigned good = env.random().below(8);
+    const unsigned broken = (good + 1 + env.random().below(7)) % 8;
+    env.inject_ecc(first + 1, good, round == 0 ? 64 + env.random().below(8) : env.random().below(64));
+    inject_double(env, first + 1, broken, 64);
+    env.inject_ecc(first + 2, env.random().below(8), env.random().below(msm::kCodeBits));
+    inject_double(env, first + 3, env.random().below(8));
+    bad.insert({52, row});
+
+    read_back(env, first + 1, 1);
+    env.check_counters();
+    env.settle_scrubs(true);
+    if (!env.stored_line_matches(first + 1, false)) env.error("mixed line after its scrub differs from the model");
+    read_back(env, first, 4);
+    env.check_counters();
+    env.settle_scrubs(true);
+    env.check_error_log();
+  }
+
+  // bags over the rows: those with a bad line poisoned and logged, the rest exact
+  Bags bags;
+  for (uint32_t s = 0; s < 8; ++s) {
+    bags.push_back({{env.random().below(24), 3 * (s % 4), env.random().below(24)}, {3 * (s % 4) + 1}});
+  }
+  bench.run(0x520, {TableUse{52}, TableUse{52}}, bags);
+  for (const auto& job : env.jobs) check_poisoned_bags(env, *job, bad);
+}
+
+// zero-strobe and partial-strobe write beats over lines with a correctable
+// word, an uncorrectable word or both, one beat at a time and in bursts
+void test_ecc_write_strobes(Env& env) {
+  Bench bench(env);
+  const msm::MapEntry entry = bench.place(53, 128, {{24, Tier::kOnChip}});
+  bench.work.flush_tier();
+  auto lines_of = [&](uint32_t row) {
+    std::vector<uint32_t> lines;
+    for (uint32_t l = 0; l < 4; ++l) lines.push_back(row_line(env, entry, row, l));
+    return lines;
+  };
+  auto settled = [&](const std::vector<uint32_t>& lines, const char* what) {
+    env.run(300);
+    for (uint32_t line : lines) {
+      if (!env.stored_line_matches(line, false)) {
+        env.error(std::string(what) + ": line " + std::to_string(line) + " differs from the model");
+      }
+    }
+    env.check_counters();
+  };
+
+  // zero strobes over a correctable, an uncorrectable and a mixed line, one
+  // beat at a time and in one burst
+  for (uint32_t row : {0u, 1u}) {
+    const std::vector<uint32_t> lines = lines_of(row);
+    env.inject_ecc(lines[0], env.random().below(8), env.random().below(msm::kCodeBits));
+    inject_double(env, lines[1], env.random().below(8));
+    env.inject_ecc(lines[2], 2, env.random().below(msm::kCodeBits));
+    inject_double(env, lines[2], 6, 64);
+    if (row == 0) {
+      for (uint32_t k = 0; k < 3; ++k) env.load_write(lines[k] * 64, {random_line(env)}, {0});
+    } else {
+      env.load_write(lines[0] * 64, {random_line(env), random_line(env), random_line(env), random_line(env)},
+                     {0, 0, 0, ~0ull});
+    }
+    settled(lines, "zero-strobe beat");
+  }
+
+  // a zero-strobe beat just behind the corrected read of its line
+  const std::vector<uint32_t> chased = lines_of(2);
+  for (uint32_t k = 0; k < 4; ++k) {
+    env.inject_ecc(chased[k], env.random().below(8), env.random().below(msm::kCodeBits));
+    LoadDriver::Burst read;
+    read.id = env.random().below(256);
+    read.address = chased[k] * 64;
+    LoadDriver::Burst write;
+    write.write = true;
+    write.id = env.random().below(256);
+    write.address = chased[k] * 64;
+    write.data.push_back(random_line(env));
+    write.strobes.push_back(0);
+    env.load.start(&read);
+    env.run(k);
+    env.load.start(&write);
+    env.wait_until([&] { return read.done && write.done; }, 20000, "load read and zero-strobe write");
+    env.check_load_read(read);
+    env.note_load_write(write);
+    env.settle_scrubs(true);
+  }
+  env.check_counters();
+
+  // partial beats: correctable word only; uncorrectable word with none, some
+  // and all of its bytes strobed; mixed lines likewise
+  for (uint32_t row : {3u, 4u}) {
+    const std::vector<uint32_t> lines = lines_of(row);
+    const bool mixed = row == 4;
+    for (uint32_t k = 0; k < 4; ++k) {
+      const unsigned broken = env.random().below(8);
+      const unsigned good = (broken + 1 + env.random().below(7)) % 8;
+      if (k == 0 || mixed) env.inject_ecc(lines[k], good, env.random().below(msm::kCodeBits));
+      if (k > 0) inject_double(env, lines[k], broken, 64);
+      uint64_t strobe = k == 0 ? 0 : word_strobes(env, broken, k == 1 ? 0 : k == 2 ? 4 : 8);
+      strobe |= word_strobes(env, good, 4);
+      const uint8_t seen = env.load_write(lines[k] * 64, {random_line(env)}, {strobe});
+      if ((seen == msm::reg::kSlvErr) != (k == 2)) {
+        env.error("partial beat " + std::to_string(k) + (mixed ? " over a mixed line" : "") + ": response " +
+                  std::to_string(seen));
+      }
+    }
+    settled(lines, "partial beat");
+  }
+
+  // one burst of a dropping partial beat, a full beat, a zero-strobe beat and
+  // a partial beat over a correctable line: SLVERR, each line by its beat
+  const std::vector<uint32_t> mixed_burst = lines_of(5);
+  env.inject_ecc(mixed_burst[0], 1, env.random().below(msm::kCodeBits));
+  inject_double(env, mixed_burst[0], 4, 64);
+  env.inject_ecc(mixed_burst[1], env.random().below(8), env.random().below(msm::kCodeBits));
+  inject_double(env, mixed_burst[2], env.random().below(8));
+  env.inject_ecc(mixed_burst[3], 7, env.random().below(msm::kCodeBits));
+  const uint64_t dropping = word_strobes(env, 4, 4) | word_strobes(env, 1, 4);
+  env.load_write(mixed_burst[0] * 64, {random_line(env), random_line(env), random_line(env), random_line(env)},
+                 {dropping, ~0ull, 0, word_strobes(env, 7, 4) | word_strobes(env, 0, 8)});
+  settled(mixed_burst, "mixed burst");
+
+  // what is left, read back and used by bags
+  std::set<std::pair<uint32_t, uint32_t>> bad;
+  for (uint32_t row = 0; row < 6; ++row) {
+    read_back(env, row_line(env, entry, row, 0), 4);
+    env.settle_scrubs(false);
+    for (uint32_t line : lines_of(row)) {
+      if (env.tier.uncorrectable(line)) bad.insert({53, row});
+    }
+  }
+  env.check_counters();
+  env.check_error_log();
+  Bags bags;
+  for (uint32_t s = 0; s < 6; ++s) bags.push_back({{s, 6 + env.random().below(18), 5 - s}});
+  bench.run(0x530, {TableUse{53}}, bags);
+  for (const auto& job : env.jobs) check_poisoned_bags(env, *job, bad);
+}
+
 // random jobs with a few single- and double-bit errors injected into the
 // tier lines of each job before it runs
 void test_random_ecc(Env& env) {
@@ -424,6 +700,9 @@ const TestRegistration registration({
     {"ecc_uncorrectable", test_ecc_uncorrectable, 400000},
     {"ecc_mixed_line", test_ecc_mixed_line, 400000},
     {"ecc_scrub_write", test_ecc_scrub_write, 400000},
+    {"ecc_scrub_write_lines", test_ecc_scrub_write_lines, 600000},
+    {"ecc_mixed_load_read", test_ecc_mixed_load_read, 400000},
+    {"ecc_write_strobes", test_ecc_write_strobes, 400000},
     {"random_ecc", test_random_ecc, 600000},
     {"ecc_corrected_burst", test_ecc_corrected_burst, 300000},
     {"ecc_uncorrectable_burst", test_ecc_uncorrectable_burst, 300000},
