@@ -496,6 +496,58 @@ void test_history_wrap() {
   CHECK_EQ(scheduler.history(scheduler.chain(2)[0]).next_interval, 0u);
 }
 
+// a table absent for more than 65,536 rows returns while the ring slot of its
+// last row holds the row issued exactly 65,536 later, whose tag a 16-bit
+// sequence would alias; the table keeps its entry and annotates no other row
+void test_history_tag_wrap() {
+  using Case = msm::SchedulerModel::UpdateCase;
+  msm::SchedulerModel scheduler;
+  scheduler.start_job();
+  for (uint32_t table : {1u, 2u, 3u}) {
+    for (uint32_t k = 0; k < 4; ++k) scheduler.issue(table, 0x1000 * table + k, 1);
+  }
+  CHECK_EQ(scheduler.end_sample() == Case::kFirstSample, true);
+  const uint64_t last = 3;
+  const uint64_t gap = 65537;
+
+  // samples of tables 2 and 3 only, 2 lines a row, after the 8 lines they
+  // had behind table 1 in the first sample
+  uint64_t other_lines = 8;
+  uint32_t samples = 0;
+  while (scheduler.issued() < last + 1 + gap) {
+    const uint64_t left = last + 1 + gap - scheduler.issued();
+    const uint64_t rows = std::min<uint64_t>(left, 600);
+    for (uint64_t k = 0; k < rows; ++k) scheduler.issue(2 + (k >= rows / 2), 0x10000 + k, 2);
+    other_lines += 2 * rows;
+    CHECK_EQ(scheduler.end_sample() == Case::kChangedOrder, true);
+    ++samples;
+  }
+  CHECK_EQ(scheduler.index_table().size(), size_t{3});
+  CHECK_EQ(scheduler.index_table()[0].table, 1u);
+  CHECK_EQ(scheduler.index_table()[0].degree, 1u);
+
+  const msm::SchedulerModel::HistoryEntry before = scheduler.history(static_cast<uint32_t>(last));
+  CHECK_EQ(before.sequence, last + 65536);
+  CHECK_EQ(before.table != 1u, true);
+  scheduler.issue(1, 0x1100, 1);
+  scheduler.issue(1, 0x1101, 1);
+  scheduler.issue(2, 0x2100, 2);
+  scheduler.issue(3, 0x3100, 2);
+  const msm::SchedulerModel::HistoryEntry after = scheduler.history(static_cast<uint32_t>(last));
+  CHECK_EQ(after.table, before.table);
+  CHECK_EQ(after.next_known, before.next_known);
+  CHECK_EQ(after.next_interval, before.next_interval);
+  CHECK_EQ(scheduler.end_sample() == Case::kSameOrder, true);
+
+  // the returning table: its own rows only, and the lines of the gap as its interval
+  CHECK_EQ(scheduler.chain(1).size(), size_t{2});
+  CHECK_EQ(scheduler.history(scheduler.chain(1)[0]).next_interval, 0u);
+  CHECK_EQ(scheduler.index_table()[0].degree, 2u);
+  CHECK_EQ(scheduler.index_table()[0].latest_bag_lines, 2u);
+  CHECK_EQ(scheduler.index_table()[0].next_interval, static_cast<uint32_t>(other_lines));
+  CHECK_EQ(samples > 100, true);
+}
+
 
 void test_spec_encoding() {
   msm::JobDesc job;
@@ -747,6 +799,7 @@ int main() {
   run("paper_walk_through", test_paper_walk_through);
   run("update_cases", test_update_cases);
   run("history_wrap", test_history_wrap);
+  run("history_tag_wrap", test_history_tag_wrap);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
