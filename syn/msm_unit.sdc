@@ -9,23 +9,27 @@ set clk_period 2222
 set io_max [expr {$clk_period * 0.5}]
 
 # Hold is split the same way: the sending unit keeps its outputs for at least
-# io_hold after the clock at its clock port, and the receiving unit adds
-# whatever its own tree's insertion delay needs beyond that.
-set io_hold 40
+# io_hold after the clock at its registers, and the receiving unit needs no
+# more than that beyond its own registers' hold time.
+set io_hold 30
 
-# The ports are timed against the clock at the unit's clock port, which the
-# block's tree drives at the same time for every unit. Once the unit's own
-# tree is built its insertion delay counts against its outputs and for its
-# inputs, as it will in the block.
 create_clock -name clk -period $clk_period [get_ports i_clk]
+
+# The block's tree clocks the registers of every unit at the same time, so
+# the ports are timed against a virtual copy of the clock at the unit's
+# registers. Until the unit's tree exists both have no latency. The layout's
+# clock tree step then gives the copy the tree's insertion delay, the
+# earliest at BC for hold and the latest at WC for setup, before it repairs
+# setup and hold.
+create_clock -name clk_io -period $clk_period
 
 # The reset comes from the block's own input port with no unit before it, so
 # it takes the block's input budget. Its gates close the block's ports in
 # the first cycle of reset, and those gates get the rest of the output budget.
 set reset_max [expr {$clk_period * 0.3}]
 
-set_input_delay -max $io_max -clock clk [all_inputs -no_clocks]
-set_input_delay -max $reset_max -clock clk [get_ports i_rst_n]
-set_input_delay -min $io_hold -clock clk [all_inputs -no_clocks]
-set_output_delay -max $io_max -clock clk [all_outputs]
-set_output_delay -min [expr {-$io_hold}] -clock clk [all_outputs]
+set_input_delay -max $io_max -clock clk_io [all_inputs -no_clocks]
+set_input_delay -max $reset_max -clock clk_io [get_ports i_rst_n]
+set_input_delay -min $io_hold -clock clk_io [all_inputs -no_clocks]
+set_output_delay -max $io_max -clock clk_io [all_outputs]
+set_output_delay -min [expr {-$io_hold}] -clock clk_io [all_outputs]

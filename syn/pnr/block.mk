@@ -20,7 +20,7 @@ export SKIP_LAST_GASP    = 1
 # worse and had not finished when it was stopped. Hold is repaired in the
 # hook, and setup and hold again after global route.
 export SKIP_CTS_REPAIR_TIMING = 1
-export POST_CTS_TCL           = $(PNR_CONFIG_DIR)/cts_hook.tcl
+export POST_CTS_TCL           = $(PNR_CONFIG_DIR)/block_cts_hook.tcl
 
 # A congested global route still writes its result, so that the stage's
 # figures exist; the overflow stays in the route's log and congestion report.

@@ -32,8 +32,12 @@ export MACRO_PLACE_HALO       = 2 2
 # the routed parasitics differ from the estimate that repair works on
 export HOLD_SLACK_MARGIN = 15
 
-# setup and hold are repaired after the clock tree and again on the
-# parasitics of the global route, which the final timing then checks
+# The flow's repair after the clock tree is replaced by the hook, which first
+# gives the port clock the insertion delay of the tree as built. Setup and
+# hold are repaired there and again on the parasitics of the global route,
+# which the final timing then checks.
+export SKIP_CTS_REPAIR_TIMING  = 1
+export POST_CTS_TCL            = $(PNR_CONFIG_DIR)/cts_hook.tcl
 export SKIP_INCREMENTAL_REPAIR = 0
 
 export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose

@@ -71,3 +71,26 @@ proc write_layout_summary {stage} {
     }
   }
 }
+
+# insertion delay at registers and macros, for the rising edge at the pin,
+# which every register and macro of the design samples on
+proc tree_insertion {corner block_clock} {
+  with_output_to_variable latency_report {
+    report_clock_latency -scenes $corner -clock [get_clocks $block_clock] -digits 3
+  }
+  set early {}
+  set late {}
+  set edge {}
+  foreach line [split $latency_report "\n"] {
+    if {[regexp {^(rise|fall) -> (rise|fall)$} $line -> source_edge pin_edge]} {
+      set edge $pin_edge
+    } elseif {$edge eq "rise" && [regexp {^\s*(-?[0-9.]+)\s+(-?[0-9.]+) latency$} $line -> min max]} {
+      lappend early $min
+      lappend late $max
+    }
+  }
+  if {![llength $early]} {
+    error "no clock latency at the registers in:\n$latency_report"
+  }
+  return [list [tcl::mathfunc::min {*}$early] [tcl::mathfunc::max {*}$late]]
+}
