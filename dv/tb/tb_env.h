@@ -350,8 +350,12 @@ class Env {
   void cycle();
   void run(uint64_t cycles);
   bool wait_until(const std::function<bool()>& condition, uint64_t limit, const char* what);
-  void reset_all(uint32_t cycles = 8);
-  void reset_block_alone(uint32_t cycles = 8);
+  void reset_all() { reset_all(reset_length); }
+  void reset_all(uint32_t cycles);
+  void reset_block_alone() { reset_block_alone(reset_length); }
+  void reset_block_alone(uint32_t cycles);
+  // cycles of a reset whose length the test leaves open (+reset_cycles=N)
+  uint32_t reset_length = 8;
   uint64_t now() const { return cycle_; }
   uint64_t since_reset() const { return cycle_ - reset_release_; }
 
