@@ -64,6 +64,25 @@ A ``MAP_CMD`` write sends one ``map_cmd_t`` to the placement map and holds
 its write response until ``o_rsp_valid`` returns. A read-back loads the
 response meta and word into the staging registers.
 
+``msm_regs`` only connects three modules. The access module decodes each
+write into a strobe for its target and selects each read from the words that
+the other two present.
+
+.. list-table:: Register unit modules
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Contents
+   * - ``msm_regs_access``
+     - AXI4-Lite write and read state machines, address decode, control and
+       status registers, status window requests
+   * - ``msm_regs_ring``
+     - job ring RAM, ring indices and entry ownership, job intake,
+       ``JOB_STATUS`` RAM
+   * - ``msm_regs_map``
+     - map staging registers, the ``MAP_CMD`` register and its refusal check
+
 Placement map (``msm_placement``)
 ---------------------------------
 

@@ -7,6 +7,9 @@ rtl/common/msm_lead_zeros.sv
 rtl/msm_fp32_add.sv
 rtl/msm_fp32_mul.sv
 rtl/msm_fp_unpack.sv
+rtl/msm_regs_access.sv
+rtl/msm_regs_ring.sv
+rtl/msm_regs_map.sv
 rtl/msm_regs.sv
 rtl/msm_placement.sv
 rtl/msm_status.sv

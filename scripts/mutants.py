@@ -42,7 +42,7 @@ UNITS = [
     ("sched", r"msm_sched\w*", "sched-test", True),
     ("fpu", r"msm_fp32_(add|mul)", "fpu-test", True),
     ("frontend", r"msm_(frontend|fe_\w+|row_locate)", "test-sim-all", True),
-    ("regs", r"msm_regs", "test-sim-all", True),
+    ("regs", r"msm_regs\w*", "test-sim-all", True),
     ("placement", r"msm_placement", "test-sim-all", True),
     ("status", r"msm_status", "test-sim-all", True),
     ("output", r"msm_output", "test-sim-all", True),

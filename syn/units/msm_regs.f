@@ -3,4 +3,7 @@ rtl/common/msm_skid.sv
 rtl/common/msm_fifo.sv
 rtl/common/msm_ram_sp.sv
 rtl/common/msm_ram_1r1w.sv
+rtl/msm_regs_access.sv
+rtl/msm_regs_ring.sv
+rtl/msm_regs_map.sv
 rtl/msm_regs.sv

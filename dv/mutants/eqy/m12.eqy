@@ -5,7 +5,7 @@
 # give thousands of partitions, and the proof then runs for over an hour
 
 [gold]
-read_slang gold/rtl/msm_pkg.sv gold/rtl/common/msm_fifo.sv gold/rtl/common/msm_skid.sv gold/rtl/common/msm_ram_sp.sv gold/rtl/common/msm_ram_1r1w.sv gold/rtl/macros/fakeram7_2048x39.sv gold/rtl/macros/fakeram7_64x256.sv gold/rtl/macros/fakeram7_256x256.sv gold/rtl/macros/fakeregfile_128x64.sv gold/rtl/macros/fakeregfile_32x46.sv gold/rtl/macros/fakeregfile_64x64.sv gold/rtl/msm_regs.sv <<EOT
+read_slang gold/rtl/msm_pkg.sv gold/rtl/common/msm_fifo.sv gold/rtl/common/msm_skid.sv gold/rtl/common/msm_ram_sp.sv gold/rtl/common/msm_ram_1r1w.sv gold/rtl/macros/fakeram7_2048x39.sv gold/rtl/macros/fakeram7_64x256.sv gold/rtl/macros/fakeram7_256x256.sv gold/rtl/macros/fakeregfile_128x64.sv gold/rtl/macros/fakeregfile_32x46.sv gold/rtl/macros/fakeregfile_64x64.sv gold/rtl/msm_regs_access.sv gold/rtl/msm_regs_ring.sv gold/rtl/msm_regs_map.sv gold/rtl/msm_regs.sv <<EOT
 module msm_regs_observed
   import msm_pkg::*;
 (
@@ -59,7 +59,7 @@ EOT
 prep -top msm_regs_observed
 
 [gate]
-read_slang gate/rtl/msm_pkg.sv gate/rtl/common/msm_fifo.sv gate/rtl/common/msm_skid.sv gate/rtl/common/msm_ram_sp.sv gate/rtl/common/msm_ram_1r1w.sv gate/rtl/macros/fakeram7_2048x39.sv gate/rtl/macros/fakeram7_64x256.sv gate/rtl/macros/fakeram7_256x256.sv gate/rtl/macros/fakeregfile_128x64.sv gate/rtl/macros/fakeregfile_32x46.sv gate/rtl/macros/fakeregfile_64x64.sv gate/rtl/msm_regs.sv <<EOT
+read_slang gate/rtl/msm_pkg.sv gate/rtl/common/msm_fifo.sv gate/rtl/common/msm_skid.sv gate/rtl/common/msm_ram_sp.sv gate/rtl/common/msm_ram_1r1w.sv gate/rtl/macros/fakeram7_2048x39.sv gate/rtl/macros/fakeram7_64x256.sv gate/rtl/macros/fakeram7_256x256.sv gate/rtl/macros/fakeregfile_128x64.sv gate/rtl/macros/fakeregfile_32x46.sv gate/rtl/macros/fakeregfile_64x64.sv gate/rtl/msm_regs_access.sv gate/rtl/msm_regs_ring.sv gate/rtl/msm_regs_map.sv gate/rtl/msm_regs.sv <<EOT
 module msm_regs_observed
   import msm_pkg::*;
 (
@@ -113,12 +113,14 @@ EOT
 prep -top msm_regs_observed
 
 [match msm_regs_observed]
-gold-nomatch u_regs.rdata_r
-gate-nomatch u_regs.rdata_r
+gold-nomatch u_regs.u_access.rdata_r
+gate-nomatch u_regs.u_access.rdata_r
 gold-nomatch rdata
 gate-nomatch rdata
 gold-nomatch u_regs.s_axil_rdata
 gate-nomatch u_regs.s_axil_rdata
+gold-nomatch u_regs.u_access.s_axil_rdata
+gate-nomatch u_regs.u_access.s_axil_rdata
 
 [collect msm_regs_observed]
 join *
