@@ -17,7 +17,8 @@ DV_REDUCED_PARAMS := -GNUM_BANKS=2 -GLANDING_BYTES=16384
 DV_REDUCED_DEFINES := -DTB_NUM_BANKS=2 -DTB_LANDING_BYTES=16384
 DV_REDUCED_TESTS := registers random_mix random_errors duplicate_rows row_errors back_to_back memory_mode \
 	address_errors load_port load_bursts ecc_corrected ecc_uncorrectable ecc_mixed_line ecc_scrub_write random_ecc \
-	ring_wrap_ownership reset_ports_quiet sched_window
+	ecc_scrub_write_lines ecc_mixed_load_read ecc_write_strobes ring_wrap_ownership reset_ports_quiet sched_window \
+	sched_tag_wrap
 DV_REDUCED_SEEDS ?= 2 3 4 5
 
 # tests whose pooled vectors are also checked against float64 sums
