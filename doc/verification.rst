@@ -13,6 +13,60 @@ error responses. The hardest units also have testbenches of their own
 (``dv/unit``), and the FP32 lanes are checked against SoftFloat vectors
 (``dv/tests/fpu``).
 
+Test plan
+=========
+
+Most top-level tests follow one feature or corner case of the requirements.
+The cases below are those where two requests meet on one tier line, or where
+the scheduler's sequence tags wrap, and where the outcome is visible only
+through later reads. Each test checks every consequence that the interface
+specification gives at the ports and registers, with expected values from the
+reference model. They run at both build sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Case
+     - Test
+     - Checked
+   * - load write to a line whose scrub is queued
+     - ``ecc_scrub_write``, ``ecc_scrub_write_lines``
+     - The stored code words through the macro backdoor 300 cycles after the
+       write, a load read of the line (data and OKAY), bags over its row
+       (exact and not poisoned), ``ECC_CORR`` within the reads that could
+       find the error in the order the reads saw, ``ECC_ADDR`` among those
+       lines, and no log entry. The backdoor also shows which writes landed
+       before any scrub of their line was written.
+   * - load read of a line with one correctable and one uncorrectable word
+     - ``ecc_mixed_load_read``
+     - SLVERR with the correctable word corrected and the other as stored,
+       one count in each of ``ECC_CORR`` and ``ECC_UNCORR``, ``ECC_ADDR`` set
+       to the line and no log entry. After the scrub the stored line has only
+       the correctable word repaired. A bag over the row is poisoned with
+       ``ecc_uncorr`` and logged.
+   * - zero-strobe write beat over a damaged line
+     - ``ecc_write_strobes``
+     - OKAY, the stored line unchanged with its errors 300 cycles later and
+       nothing counted. Behind a corrected load read of the line, the read's
+       scrub still lands.
+   * - partial write beat over a damaged line
+     - ``ecc_write_strobes``, ``ecc_mixed_line``
+     - SLVERR only when strobed bytes of an uncorrectable word were dropped,
+       one count for the read, no scrub, and the stored line merged under a
+       fresh code with an uncorrectable word kept unless all eight of its
+       bytes were written. Single beats and bursts, then load reads and bags
+       over the rows.
+   * - table absent for more than 65,536 off-chip rows
+     - ``sched_tag_wrap``
+     - Three tables return 65,537, 65,664 and 65,790 rows after their last
+       row, across the 256 rows in which the history slot of that row holds
+       the same 16-bit tag again. Every vector is bit-exact and in order,
+       ``STATUS.idle`` rises within its bound, and ``LAND_OCC`` holds still
+       and ``LAND_PEAK`` reads 0 after a write. The reference model's
+       ``history_tag_wrap`` keeps the table's entry over the gap and lets the
+       returning row annotate no other row.
+
 Coverage
 ========
 
