@@ -1,4 +1,4 @@
-# After the clock tree: the port clock takes the tree's insertion delay, then
+# After the clock tree: the port clocks take the tree's insertion delay, then
 # setup and hold are repaired against it. The flow's own repair at this stage
 # is skipped (see config.mk), because it would run before the ports are timed
 # against the tree.
@@ -6,13 +6,11 @@ source [file join [file dirname [info script]] corners.tcl]
 
 set_propagated_clock [get_clocks clk]
 estimate_parasitics -placement
-if {[llength [get_clocks -quiet clk_io]]} {
-  lassign [tree_insertion BC clk] bc_early bc_late
-  lassign [tree_insertion WC clk] wc_early wc_late
-  set_clock_latency -source -min $bc_early [get_clocks clk_io]
-  set_clock_latency -source -max $wc_late [get_clocks clk_io]
-  puts [format "port clock latency: %.1f ps for hold (BC %.1f to %.1f), %.1f ps for setup (WC %.1f to %.1f)" \
-    $bc_early $bc_early $bc_late $wc_late $wc_early $wc_late]
+foreach {corner port_clock} {WC clk_io_setup BC clk_io_hold} {
+  lassign [tree_insertion $corner clk] early late
+  set mean [expr {($early + $late) / 2.0}]
+  set_clock_latency -source $mean [get_clocks $port_clock]
+  puts [format "%s latency %.1f ps, insertion at %s %.1f to %.1f ps" $port_clock $mean $corner $early $late]
 }
 
 repair_timing_helper
