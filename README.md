@@ -365,11 +365,14 @@ not run, unmet or weaker than it should be.
 - The lookahead walk is checked against the scheduler model only for steady
   traffic with one bag per table and sample; its NextInterval spacing is not
   compared with an expected value. A table absent for more than 65,536 rows
-  may take a wrong annotation when it returns (the sequence tags wrap).
+  may take a wrong annotation when it returns (the sequence tags wrap). The
+  annotation sets only the issue window, and `sched_tag_wrap` finds results,
+  order and idle state unchanged across three such returns, but the pacing
+  after a return is not measured.
 - INT8 rows stall the reducer's input while a row is replayed from staging,
   about ceil(D/64) cycles per row.
-- Not tested: a load read of a line with both a correctable and an
-  uncorrectable word (the model returns the whole beat raw), and zero-strobe
-  load beats over damaged lines. The scrub race test cannot observe the scrub
-  queue, and in every seed the racing read came before the write.
+- The top-level scrub race tests see a pending scrub only through the macro
+  backdoor. In `ecc_scrub_write_lines` about 8 of 72 writes land after their
+  line's read with no scrub of it written yet, and there a cancelled scrub
+  and a dropped one look the same.
 - The job overlap grew the front end's offsets storage by 16 KB of macros.
