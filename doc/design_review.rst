@@ -49,7 +49,9 @@ their make target. Runs marked planned do not exist yet.
      - ``perf_offchip``, ``perf_mixed`` and their ``_full_credit`` twins;
        the reference model's four-stream walk-through (``dv-model-test``);
        ``sched-test``, with the walk-through, tables dropping out and
-       returning, and a job's first sample.
+       returning, and a job's first sample. Top-level ``sched_tag_wrap``
+       returns three tables more than 65,536 rows after their last row,
+       where the sequence tags have wrapped.
    * - 3
      - A row shared by two tables of every sample, 400 lines apart in the
        stream, joins the older read as a waiter. Slots free in issue order,
@@ -110,6 +112,9 @@ their make target. Runs marked planned do not exist yet.
        data. Top-level ``ecc_scrub_write``: the same race 0 to 15 cycles
        apart with full and partial strobes, the stored line checked through
        the macro backdoor, then rows over the written lines, none poisoned.
+       Top-level ``ecc_scrub_write_lines``: eight lines read and written
+       with full, partial and zero strobes, the two streams crossing, so
+       that some writes land before the scrub of their line is written.
    * - 8
      - Queues that push and pop every cycle, the history ring and the merge
        directory are mapped onto single-port macros. The directory lookup,
@@ -131,7 +136,8 @@ their make target. Runs marked planned do not exist yet.
      - ``onchip-test`` with full, word, byte and zero strobes; top-level
        ``load_port`` and ``load_bursts``; top-level ``ecc_mixed_line``,
        whose partial writes are checked code word by code word through the
-       macro backdoor.
+       macro backdoor, and ``ecc_write_strobes``, with zero and partial
+       strobes over damaged lines, alone and in bursts.
    * - 10
      - With every row off-chip, the off-chip reducer's peak equals the
        buses' peak, so its wait fraction is one minus bus utilization. The
@@ -153,7 +159,9 @@ their make target. Runs marked planned do not exist yet.
        writes next to and into an uncorrectable word. Top-level
        ``ecc_mixed_line``: the same line read by two bags with a scrub
        between, both poisoned, and partial load writes that keep or repair
-       word 3.
+       word 3. Top-level ``ecc_mixed_load_read``: load reads of such lines
+       and their scrubs; ``ecc_write_strobes``: partial beats with none,
+       some or all of the bad word's bytes strobed.
    * - 12
      - Two tables share storage with different row lengths (BF16, ``D`` 64
        and 128, same base). The merge directory matches on address only, so
