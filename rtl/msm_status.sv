@@ -361,8 +361,9 @@ module msm_status
   ));
   a_irq_low_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_irq);
+  // after a one-cycle reset, $past still sees the state from before it
   a_irq_follows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> o_irq == $past(
       |(irq_status_r & irq_enable_r)
   ));
 `endif
