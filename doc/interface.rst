@@ -684,10 +684,12 @@ as stored, counts once in ``ECC_CORR`` and once in ``ECC_UNCORR``, sets
 ``ECC_ADDR`` to the line, and queues a scrub that repairs the correctable word
 and keeps the uncorrectable one.
 
-A scrub never writes data older than a load write. A load-port write to a line
-cancels every scrub of that line whose read came before the write, whether the
-scrub is still between its read and the queue or waiting in the queue. A
-scrub queued by a read after the write is kept.
+A scrub never puts back data older than a load write. Once a write beat has
+been written, every read of the line returns its data until the line is
+written again. To this end a load-port write cancels every scrub of its line
+whose read came before the write, whether the scrub is still between its read
+and the queue or waiting in the queue. A scrub queued by a read after the
+write is kept.
 
 The outcome of a write beat over a line with errors depends on its strobes.
 
