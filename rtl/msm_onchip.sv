@@ -622,6 +622,12 @@ module msm_onchip
 `ifndef SYNTHESIS
   logic [$clog2(LOAD_WAIT_MAX+1)-1:0] wop_wait_r;
   logic [$clog2(LOAD_WAIT_MAX+1)-1:0] rop_wait_r;
+  logic                               load_write;
+  logic [            READ_STAGES-1:0] written_valid_r;
+  logic [            TIER_LINE_W-1:0] written_line_r  [   READ_STAGES];
+  logic                               barred_r        [2**TIER_LINE_W];
+  logic [                  SLOTS-1:0] fresh_corr;
+  logic                               scrub_barred;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -632,6 +638,56 @@ module msm_onchip
       rop_wait_r <= rop_valid && !rop_grant ? rop_wait_r + 1'b1 : '0;
     end
   end
+
+  // A load write bars its line from scrubs until a read made after the write
+  // finds a correctable error there. The bar is set once every read that could
+  // have seen the old data has left the pipeline, so only a later read lifts it.
+  assign load_write = m_grant && (m_kind == MOP_WRITE || m_kind == MOP_RMW_WRITE);
+
+  always_comb begin
+    for (int sl = 0; sl < SLOTS; sl++) begin
+      fresh_corr[sl] = res_corr[sl] && res[sl].kind == MOP_LOAD_READ;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      written_valid_r <= '0;
+      for (int l = 0; l < 2 ** TIER_LINE_W; l++) begin
+        barred_r[l] <= 1'b0;
+      end
+    end else begin
+      written_valid_r <= {written_valid_r[READ_STAGES-2:0], load_write};
+      for (int sl = 0; sl < SLOTS; sl++) begin
+        if (fresh_corr[sl]) begin
+          barred_r[res[sl].line] <= 1'b0;
+        end
+      end
+      if (written_valid_r[READ_STAGES-1]) begin
+        barred_r[written_line_r[READ_STAGES-1]] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    written_line_r[0] <= m_line;
+    for (int st = 1; st < READ_STAGES; st++) begin
+      written_line_r[st] <= written_line_r[st-1];
+    end
+  end
+
+  always_comb begin
+    scrub_barred = barred_r[m_line];
+    for (int st = 0; st < READ_STAGES; st++) begin
+      if (written_valid_r[st] && written_line_r[st] == m_line) begin
+        scrub_barred = 1'b1;
+      end
+    end
+  end
+
+  a_no_stale_scrub :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    m_grant && m_kind == MOP_SCRUB |-> !scrub_barred);
 
   a_wop_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wop_wait_r) < LOAD_WAIT_MAX);
