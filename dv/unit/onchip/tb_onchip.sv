@@ -123,6 +123,9 @@ module tb_onchip #(
   // reference image of the tier, logical data per loaded line
   logic [LINE_W-1:0] image[int];
 
+  // lines a row may read before or after a racing load write
+  logic [LINE_W-1:0] racing[int];
+
   // raw bank access through the macro models
   wire [MACRO_W-1:0] bd_col[NB][MACRO_COLS];
   int bd_word;
@@ -188,11 +191,104 @@ module tb_onchip #(
     end
   end
 
+  // one line watched at the bank ports and the scrub handshakes, each event
+  // recorded with the cycle of the bank command or handshake
+  int                cycle = 0;
+  int                watch_line = -1;
+  int                watch_start_line;
+  int                watch_start;
+  int                watch_read;
+  int                watch_row_read;
+  int                watch_corr;
+  int                watch_held;
+  int                watch_queued;
+  int                watch_granted;
+  int                watch_dropped;
+  int                watch_beat;
+  int                watch_write_cycle[$];
+  logic [LINE_W-1:0] watch_write_data [$];
+
+  always @(posedge clk) begin
+    cycle++;
+  end
+
+  task automatic watch(input int line, input int start_line = -1);
+    watch_start_line = start_line;
+    watch_start      = -1;
+    watch_read       = -1;
+    watch_row_read   = -1;
+    watch_corr       = -1;
+    watch_held       = -1;
+    watch_queued     = -1;
+    watch_granted    = -1;
+    watch_dropped    = -1;
+    watch_beat       = -1;
+    watch_write_cycle.delete();
+    watch_write_data.delete();
+    watch_line = line;
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n && watch_line >= 0) begin
+      int                bank;
+      int                word;
+      logic [LINE_W-1:0] data;
+      bank = watch_line % NB;
+      word = watch_line / NB;
+      if (dut.bank_ce_r[bank] && int'(dut.bank_addr_r[bank]) == word) begin
+        if (dut.bank_we_r[bank]) begin
+          for (int w = 0; w < 8; w++) begin
+            data[w*64+:64] = dut.bank_wdata_r[w*72+:64];
+          end
+          watch_write_cycle.push_back(cycle);
+          watch_write_data.push_back(data);
+        end else if (watch_read < 0) begin
+          watch_read = cycle;
+        end
+      end
+      for (int sl = 0; sl < 2; sl++) begin
+        if (dut.tag_r[0][sl].valid && int'(dut.tag_r[0][sl].line) == watch_line
+            && watch_row_read < 0) begin
+          watch_row_read = cycle;
+        end
+        if (dut.tag_r[0][sl].valid && int'(dut.tag_r[0][sl].line) == watch_start_line
+            && watch_start < 0) begin
+          watch_start = cycle;
+        end
+      end
+      for (int sl = 0; sl < 2; sl++) begin
+        if (dut.res_corr[sl] && int'(dut.res[sl].line) == watch_line && watch_corr < 0) begin
+          watch_corr = cycle;
+        end
+        if (dut.u_scrub.cand_load[sl] && int'(dut.scrub_cand_line[sl]) == watch_line
+            && watch_held < 0) begin
+          watch_held = cycle;
+        end
+      end
+      if (dut.u_scrub.push && int'(dut.u_scrub.cand_line_r[dut.u_scrub.pick_idx]) == watch_line
+          && watch_queued < 0) begin
+        watch_queued = cycle;
+      end
+      if (dut.scrub_grant && int'(dut.scrub_line) == watch_line) begin
+        watch_granted = cycle;
+      end
+      if (dut.u_scrub.pop && dut.u_scrub.head_dead
+          && int'(dut.u_scrub.q_line_r[dut.u_scrub.rd_ptr_r]) == watch_line) begin
+        watch_dropped = cycle;
+      end
+      if (dut.u_load.beat_take && int'(dut.u_load.w_line_r) == watch_line && watch_beat < 0) begin
+        watch_beat = cycle;
+      end
+    end
+  end
+
   // row stream: expected beats are built from the image when the row is sent
   typedef struct {
     rbeat_t beat;
     bit has_hi;
     bit check_data;
+    int lo;
+    int hi;
   } exp_beat_t;
 
   row_t      row_q              [$];
@@ -253,6 +349,8 @@ module tb_onchip #(
       e.beat.beat             = RBEAT_IDX_W'(k);
       e.beat.beat_last        = k == beats - 1;
       e.has_hi                = 2 * k + 1 < int'(r.lines);
+      e.lo                    = lo;
+      e.hi                    = hi;
       e.beat.err.ecc_uncorr   = uncorr_lines.exists(lo) || (e.has_hi && uncorr_lines.exists(hi));
       e.check_data            = !e.beat.err.ecc_uncorr;
       e.beat.data[LINE_W-1:0] = image.exists(lo) ? image[lo] : '0;
@@ -281,10 +379,19 @@ module tb_onchip #(
               $sformatf("row beat meta/index (beat %0d)", e.beat.beat));
           check(rb.err == e.beat.err, $sformatf("row beat err %b expected %b", rb.err, e.beat.err));
           if (e.check_data) begin
-            check(rb.data[LINE_W-1:0] == e.beat.data[LINE_W-1:0], "row beat low line data");
+            bit lo_ok;
+            bit hi_ok;
+            lo_ok = rb.data[LINE_W-1:0] == e.beat.data[LINE_W-1:0];
+            hi_ok = rb.data[RBEAT_W-1:LINE_W] == e.beat.data[RBEAT_W-1:LINE_W];
+            if (racing.exists(e.lo)) begin
+              lo_ok = lo_ok || rb.data[LINE_W-1:0] == racing[e.lo];
+            end
+            if (racing.exists(e.hi)) begin
+              hi_ok = hi_ok || rb.data[RBEAT_W-1:LINE_W] == racing[e.hi];
+            end
+            check(lo_ok, "row beat low line data");
             if (e.has_hi) begin
-              check(rb.data[RBEAT_W-1:LINE_W] == e.beat.data[RBEAT_W-1:LINE_W],
-                    "row beat high line data");
+              check(hi_ok, "row beat high line data");
             end
           end
         end
@@ -306,6 +413,7 @@ module tb_onchip #(
   int wvalid_pct = 100;
   int bready_pct = 100;
   int w_gap = 0;
+  bit w_hold = 1'b0;
 
   task automatic axi_write(input int line, input int beats, input logic [LINE_W-1:0] data[],
                            input logic [AXI_STRB_W-1:0] strb[], input logic [2:0] size,
@@ -329,6 +437,9 @@ module tb_onchip #(
     awvalid = 1'b0;
     for (int i = 0; i < beats; i++) begin
       @(negedge clk);
+      while (w_hold) begin
+        @(negedge clk);
+      end
       if (i > 0) begin
         repeat (w_gap) @(negedge clk);
       end
@@ -377,6 +488,18 @@ module tb_onchip #(
       end
     end
     image[line] = old;
+  endfunction
+
+  // strobed bytes of a beat over a line, with the bytes of the kept words left out
+  function automatic logic [LINE_W-1:0] merge(
+      input logic [LINE_W-1:0] old, input logic [LINE_W-1:0] data,
+      input logic [AXI_STRB_W-1:0] strb, input logic [7:0] kept);
+    for (int b = 0; b < AXI_STRB_W; b++) begin
+      if (strb[b] && !kept[b/8]) begin
+        old[b*8+:8] = data[b*8+:8];
+      end
+    end
+    return old;
   endfunction
 
   // load port, read side
@@ -818,7 +941,7 @@ module tb_onchip #(
       data[1] = rand_line();
       strb[0] = AXI_STRB_W'(1);
       strb[1] = '1;
-      w_gap = gap;
+      w_gap   = gap;
       axi_write(l, 2, data, strb, AXI_SIZE_64B, AXI_BURST_INCR, resp);
       w_gap = 0;
       check(resp == AXI_RESP_DECERR, $sformatf("write resp %0d with a W gap of %0d", resp, gap));
@@ -881,6 +1004,401 @@ module tb_onchip #(
     read_check(l, 1);
     send_row(l, 1);
     wait_rows_done();
+  endtask
+
+  // A row over sixteen lines, the first eight with single-bit errors, fills
+  // the scrub queue while a load read burst of other lines competes for the
+  // maintenance slot, so the scrub of a later line of the row waits. A load
+  // write of that line is held back and released 0 to 15 cycles after the
+  // row read of a line two beats earlier (a full-line write) or after the row
+  // is sent (a read-modify-write, which takes longer to reach the bank). The
+  // row may return the line before or after the write. The watch then
+  // tells where the line's scrub stood when the write took the bank, and the
+  // bank writes of the line show that none came after it with older data.
+  task automatic test_scrub_race_forced();
+    logic [     LINE_W-1:0] data               [];
+    logic [ AXI_STRB_W-1:0] strb               [];
+    logic [     LINE_W-1:0] written;
+    logic [CODE_LINE_W-1:0] after;
+    logic [            1:0] resp;
+    int                     base;
+    int                     target;
+    int                     landed;
+    int                     cancel_at;
+    int                     corr0;
+    bit                     full;
+    int                     in_flight = 0;
+    int                     in_candidate = 0;
+    int                     in_queue = 0;
+    int                     scrubbed_first = 0;
+    int                     unordered = 0;
+    int                     not_held = 0;
+    int                     queued_full = 0;
+    int                     queued_partial = 0;
+    $display("ecc: load write between a scrub's read and its write-back");
+    data = new[1];
+    strb = new[1];
+    for (int i = 0; i < 128; i++) begin
+      base   = 448 + 16 * (i / 32);
+      target = base + 11 + 2 * (i / 16 % 3);
+      full   = i / 16 % 2 == 0;
+      settle(4);
+      for (int k = 0; k < 8; k++) begin
+        inject(base + k, (k + i) % 8, (7 * k + i) % 72, -1);
+      end
+      inject(target, i % 8, (5 * i + 3) % 72, -1);
+      data[0] = rand_line();
+      strb[0] = full ? '1 : rand_strb(2);
+      written = merge(image[target], data[0], strb[0], '0);
+      watch(target, target - 4);
+      racing[target] = written;
+      w_hold = 1'b1;
+      fork
+        axi_write(target, 1, data, strb, AXI_SIZE_64B, AXI_BURST_INCR, resp);
+        read_check(256, 32);
+        begin
+          send_row(base, 16);
+          while (full && watch_start < 0) begin
+            @(negedge clk);
+          end
+          repeat (i % 16) @(negedge clk);
+          w_hold = 1'b0;
+        end
+      join
+      wait_rows_done();
+      settle(40);
+      watch_line = -1;
+      racing.delete(target);
+      check(resp == AXI_RESP_OKAY, "write response");
+      model_write(target, data[0], strb[0]);
+
+      // the write's bank command, and nothing older after it
+      landed = -1;
+      foreach (watch_write_cycle[k]) begin
+        if (landed < 0 && watch_write_data[k] == written) begin
+          landed = watch_write_cycle[k];
+        end else if (landed >= 0) begin
+          check(watch_write_data[k] == written, $sformatf(
+                "bank write of line %0d after the load write carries other data", target));
+        end
+      end
+      check(landed >= 0, "load write reached the bank");
+
+      // where the scrub stood in the cycle the write held the maintenance slot
+      cancel_at = landed - 1;
+      if (watch_row_read < 0 || watch_row_read > cancel_at) begin
+        unordered++;
+      end else if (watch_granted >= 0 && watch_granted < cancel_at) begin
+        scrubbed_first++;
+      end else if (watch_queued >= 0 && watch_queued < cancel_at) begin
+        in_queue++;
+        queued_full += full;
+        queued_partial += !full;
+        check(watch_granted < 0 && watch_dropped >= cancel_at,
+              "scrub queued before the write is dropped and never granted");
+      end else if (watch_held >= 0 && watch_held < cancel_at) begin
+        in_candidate++;
+        check(watch_granted < 0, "scrub held as a candidate is never granted");
+      end else if (watch_corr >= 0 && watch_corr < cancel_at) begin
+        // the source's candidate register was full, so there was no scrub
+        not_held++;
+      end else begin
+        in_flight++;
+        check(watch_granted < 0, "scrub read before the write is never granted");
+      end
+
+      raw_read(target, after);
+      for (int w = 0; w < 8; w++) begin
+        check(after[w*72+:64] == written[w*64+:64], $sformatf(
+              "stored word %0d of line %0d", w, target));
+      end
+      corr0 = corr_events;
+      read_check(target, 1);
+      settle(10);
+      check(corr_events == corr0, "written line stored with a clean code");
+      write_lines(base, 16, 0, AXI_RESP_OKAY);
+    end
+    $display(
+        "  write landed with the scrub in flight %0d, held %0d, queued %0d (%0d by full-line writes)",
+        in_flight, in_candidate, in_queue, queued_full);
+    $display("  scrub written first %0d, not held %0d, read after the write %0d", scrubbed_first,
+             not_held, unordered);
+    check(in_flight >= 8 && in_candidate >= 2 && queued_full >= 8 && queued_partial >= 8,
+          "the write landed in every place between a scrub's read and its write-back");
+  endtask
+
+  // a correctable and an uncorrectable word in one line, read through the load
+  // port in the middle of a three-beat burst
+  task automatic test_mixed_load_read();
+    logic [CODE_LINE_W-1:0] clean;
+    logic [CODE_LINE_W-1:0] injected;
+    logic [CODE_LINE_W-1:0] after;
+    logic [     LINE_W-1:0] stored;
+    logic [     LINE_W-1:0] rd       [];
+    logic [            1:0] rresp_q  [];
+    int                     l;
+    int                     good;
+    int                     bad;
+    int                     a;
+    int                     b;
+    int                     corr0;
+    int                     uncorr0;
+    $display("ecc: load read of a line with a correctable and an uncorrectable word");
+    for (int i = 0; i < 8; i++) begin
+      l    = 201 + 2 * i;
+      good = $urandom_range(0, 7);
+      bad  = (good + $urandom_range(1, 7)) % 8;
+      a    = $urandom_range(0, 71);
+      b    = (a + $urandom_range(1, 71)) % 72;
+      settle(4);
+      raw_read(l, clean);
+      inject(l, good, $urandom_range(0, 71), -1);
+      inject(l, bad, a, b);
+      raw_read(l, injected);
+      stored = image[l];
+      stored[bad*64+:64] = injected[bad*72+:64];
+      corr0 = corr_events;
+      uncorr0 = uncorr_events;
+      watch(l);
+      axi_read(l - 1, 3, AXI_SIZE_64B, AXI_BURST_INCR, rd, rresp_q);
+      settle(20);
+      watch_line = -1;
+      check(rresp_q[0] == AXI_RESP_OKAY && rd[0] == image[l-1], "clean beat before the mixed line");
+      check(rresp_q[1] == AXI_RESP_SLVERR, "mixed line read gets SLVERR");
+      check(rd[1] == stored, "correctable word corrected, uncorrectable word as stored");
+      check(rresp_q[2] == AXI_RESP_OKAY && rd[2] == image[l+1], "clean beat after the mixed line");
+      check(corr_events == corr0 + 1 && uncorr_events == uncorr0 + 1,
+            "mixed line counted once as corrected and once as uncorrectable");
+      check(last_corr_addr == l, "ECC address of the mixed line");
+      check(watch_granted >= 0, "mixed line scrubbed");
+      raw_read(l, after);
+      for (int w = 0; w < 8; w++) begin
+        check(after[w*72+:72] == (w == bad ? injected[w*72+:72] : clean[w*72+:72]), $sformatf(
+              "word %0d after the scrub (correctable %0d, uncorrectable %0d)", w, good, bad));
+      end
+
+      // nothing left to correct, still uncorrectable, and a row read is poisoned
+      corr0   = corr_events;
+      uncorr0 = uncorr_events;
+      axi_read(l, 1, AXI_SIZE_64B, AXI_BURST_INCR, rd, rresp_q);
+      check(rresp_q[0] == AXI_RESP_SLVERR && rd[0] == stored, "second read of the mixed line");
+      uncorr_lines[l] = 1'b1;
+      send_row(l, 1);
+      wait_rows_done();
+      settle(10);
+      check(corr_events == corr0 && uncorr_events == uncorr0 + 2,
+            "second reads counted as uncorrectable only");
+      restore(l);
+    end
+  endtask
+
+  // zero-strobe and partial-strobe beats over lines with a correctable word,
+  // an uncorrectable word, or both
+  task automatic test_write_over_damaged();
+    logic [CODE_LINE_W-1:0] clean;
+    logic [CODE_LINE_W-1:0] injected;
+    logic [CODE_LINE_W-1:0] after;
+    logic [     LINE_W-1:0] data       [];
+    logic [ AXI_STRB_W-1:0] strb       [];
+    logic [     LINE_W-1:0] rd         [];
+    logic [            1:0] rresp_q    [];
+    logic [     LINE_W-1:0] expected;
+    logic [            1:0] resp;
+    logic [            1:0] want;
+    logic [ AXI_STRB_W-1:0] word_strb;
+    int                     l;
+    int                     good;
+    int                     bad;
+    int                     corr0;
+    int                     uncorr0;
+    int                     zero_first;
+    $display("ecc: zero-strobe and partial-strobe beats over damaged lines");
+    data = new[1];
+    strb = new[1];
+
+    // zero strobes: the line is neither read nor written
+    for (int i = 0; i < 4; i++) begin
+      l = 230 + i;
+      settle(4);
+      raw_read(l, clean);
+      if (i % 2 == 0) begin
+        inject(l, i, 11 * i + 2, -1);
+      end else begin
+        inject(l, i, 11 * i + 2, 60 - i);
+      end
+      raw_read(l, injected);
+      data[0] = rand_line();
+      strb[0] = '0;
+      corr0   = corr_events;
+      uncorr0 = uncorr_events;
+      watch(l);
+      axi_write(l, 1, data, strb, AXI_SIZE_64B, AXI_BURST_INCR, resp);
+      settle(10);
+      watch_line = -1;
+      check(resp == AXI_RESP_OKAY, "zero-strobe beat over a damaged line gets OKAY");
+      check(watch_read < 0 && watch_write_cycle.size() == 0, "zero-strobe beat reaches no bank");
+      check(corr_events == corr0 && uncorr_events == uncorr0, "zero-strobe beat counts nothing");
+      raw_read(l, after);
+      check(after == injected, "zero-strobe beat leaves the damaged line as stored");
+      if (i % 2 == 0) begin
+        read_check(l, 1);
+        settle(20);
+        check(corr_events == corr0 + 1, "error still there after the zero-strobe beat");
+        raw_read(l, after);
+        check(after == clean, "line scrubbed by the read that followed");
+      end else begin
+        axi_read(l, 1, AXI_SIZE_64B, AXI_BURST_INCR, rd, rresp_q);
+        check(rresp_q[0] == AXI_RESP_SLVERR,
+              "uncorrectable word still there after the zero-strobe beat");
+        restore(l);
+      end
+    end
+
+    // a zero-strobe beat between a read and its scrub cancels nothing
+    zero_first = 0;
+    for (int i = 0; i < 8; i++) begin
+      l = 236 + i;
+      settle(4);
+      raw_read(l, clean);
+      inject(l, i, 3 * i + 20, -1);
+      data[0] = rand_line();
+      strb[0] = '0;
+      watch(l);
+      fork
+        read_check(l, 1);
+        begin
+          settle(i / 2);
+          axi_write(l, 1, data, strb, AXI_SIZE_64B, AXI_BURST_INCR, resp);
+        end
+      join
+      settle(30);
+      watch_line = -1;
+      check(resp == AXI_RESP_OKAY, "zero-strobe beat response");
+      check(watch_beat >= 0 && watch_granted >= 0 && watch_dropped < 0,
+            "scrub kept beside a zero-strobe beat");
+      raw_read(l, after);
+      check(after == clean, "line scrubbed beside a zero-strobe beat");
+      zero_first += watch_read < watch_beat && watch_beat < watch_granted;
+    end
+    $display("  zero-strobe beat between the read and its scrub in %0d of 8", zero_first);
+    check(zero_first >= 2, "zero-strobe beat taken between a read and its scrub");
+
+    // partial strobes over a correctable word, touching it or not
+    for (int i = 0; i < 8; i++) begin
+      l    = 244 + i;
+      good = i;
+      settle(4);
+      inject(l, good, 9 * i + 1, -1);
+      data[0] = rand_line();
+      strb[0] = rand_strb(2);
+      word_strb = '0;
+      word_strb[good*8+:8] = 8'hFF;
+      strb[0] = i % 2 == 0 ? strb[0] | (word_strb & 64'h0F0F_0F0F_0F0F_0F0F) : strb[0] & ~word_strb;
+      corr0 = corr_events;
+      uncorr0 = uncorr_events;
+      watch(l);
+      axi_write(l, 1, data, strb, AXI_SIZE_64B, AXI_BURST_INCR, resp);
+      settle(10);
+      watch_line = -1;
+      check(resp == AXI_RESP_OKAY, "partial write over a correctable word gets OKAY");
+      check(corr_events == corr0 + 1 && uncorr_events == uncorr0 && last_corr_addr == l,
+            "read of the read-modify-write counted as corrected");
+      check(watch_queued < 0 && watch_write_cycle.size() == 1, "read-modify-write queues no scrub");
+      model_write(l, data[0], strb[0]);
+      raw_read(l, after);
+      for (int w = 0; w < 8; w++) begin
+        check(after[w*72+:64] == image[l][w*64+:64], $sformatf(
+              "merged word %0d over a corrected line", w));
+      end
+      corr0 = corr_events;
+      read_check(l, 1);
+      settle(10);
+      check(corr_events == corr0, "merged line stored with clean codes");
+    end
+
+    // partial strobes over an uncorrectable word: into it, beside it, over all of it
+    for (int i = 0; i < 9; i++) begin
+      l   = 252 + i;
+      bad = (3 * i + 1) % 8;
+      settle(4);
+      inject(l, bad, i + 4, 40 + i);
+      raw_read(l, injected);
+      data[0] = rand_line();
+      strb[0] = rand_strb(2);
+      word_strb = '0;
+      word_strb[bad*8+:8] = 8'hFF;
+      unique case (i % 3)
+        0: strb[0] = (strb[0] & ~word_strb) | (word_strb & 64'h5555_5555_5555_5555);
+        1: strb[0] = strb[0] & ~word_strb;
+        default: strb[0] = strb[0] | word_strb;
+      endcase
+      if (strb[0] == '1) begin
+        strb[0][(bad+1)%8*8] = 1'b0;
+      end
+      want    = i % 3 == 0 ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      corr0   = corr_events;
+      uncorr0 = uncorr_events;
+      axi_write(l, 1, data, strb, AXI_SIZE_64B, AXI_BURST_INCR, resp);
+      settle(10);
+      check(resp == want, $sformatf(
+            "partial write over an uncorrectable word: resp %0d expected %0d", resp, want));
+      check(corr_events == corr0 && uncorr_events == uncorr0 + 1,
+            "read of the read-modify-write counted as uncorrectable");
+      expected = merge(image[l], data[0], strb[0], i % 3 == 2 ? 8'h00 : 8'h01 << bad);
+      raw_read(l, after);
+      for (int w = 0; w < 8; w++) begin
+        if (w == bad && i % 3 != 2) begin
+          check(after[w*72+:72] == injected[w*72+:72], "uncorrectable word kept as stored");
+        end else begin
+          check(after[w*72+:64] == expected[w*64+:64], $sformatf(
+                "word %0d beside an uncorrectable word", w));
+        end
+      end
+      image[l] = expected;
+      if (i % 3 == 2) begin
+        corr0   = corr_events;
+        uncorr0 = uncorr_events;
+        read_check(l, 1);
+        settle(10);
+        check(corr_events == corr0 && uncorr_events == uncorr0, "covered word repaired");
+      end else begin
+        restore(l);
+      end
+    end
+
+    // a line with both: the correctable word merged, the uncorrectable one kept
+    for (int i = 0; i < 4; i++) begin
+      l    = 262 + i;
+      good = i;
+      bad  = 7 - i;
+      settle(4);
+      inject(l, good, 13 * i + 5, -1);
+      inject(l, bad, 2 * i, 70 - i);
+      raw_read(l, injected);
+      data[0] = rand_line();
+      word_strb = '0;
+      word_strb[bad*8+:8] = 8'hFF;
+      strb[0] = rand_strb(2) & ~word_strb;
+      strb[0][good*8+2] = 1'b1;
+      corr0 = corr_events;
+      uncorr0 = uncorr_events;
+      axi_write(l, 1, data, strb, AXI_SIZE_64B, AXI_BURST_INCR, resp);
+      settle(10);
+      check(resp == AXI_RESP_OKAY, "partial write beside the uncorrectable word of a mixed line");
+      check(corr_events == corr0 + 1 && uncorr_events == uncorr0 + 1 && last_corr_addr == l,
+            "mixed line counted in both by the read-modify-write");
+      expected = merge(image[l], data[0], strb[0], '0);
+      raw_read(l, after);
+      for (int w = 0; w < 8; w++) begin
+        if (w == bad) begin
+          check(after[w*72+:72] == injected[w*72+:72], "uncorrectable word of the mixed line kept");
+        end else begin
+          check(after[w*72+:64] == expected[w*64+:64], $sformatf("word %0d of the mixed line", w));
+        end
+      end
+      image[l] = expected;
+      restore(l);
+    end
   endtask
 
   task automatic test_errors();
@@ -1037,6 +1555,9 @@ module tb_onchip #(
     test_stale_scrub_queue();
     test_partial_on_uncorr();
     test_decerr_over_lost_rmw();
+    test_scrub_race_forced();
+    test_mixed_load_read();
+    test_write_over_damaged();
     test_errors();
     test_mixed_traffic();
     wait_idle();
