@@ -482,16 +482,16 @@ the time-out, fails the run and never counts as killed.
      - Open rows
    * - ``m01`` to ``m30`` (29 rows)
      - 24
-     - 3
-     - 2
+     - 5
+     - 0
      - 0
      -
    * - ``m31`` to ``m61`` (30 rows)
      - 27
      - 1
-     - 0
      - 2
-     - ``m51``, ``m59``
+     - 0
+     -
    * - ``p01`` to ``p04``
      - 4
      - 0
@@ -500,8 +500,9 @@ the time-out, fails the run and never counts as killed.
      -
 
 ``m22`` and ``m36`` left the table because their lines are gone. ``m04``,
-``m12``, ``m13`` and ``m58`` are proved equivalent by ``make mutants-eqy``
-and stay out of CI, because ``m13``'s proof takes about 15 minutes:
+``m12``, ``m13``, ``m14``, ``m26`` and ``m58`` are proved equivalent by
+``make mutants-eqy`` and stay out of CI, because the proofs of ``m13`` and
+``m26`` take about 15 and 27 minutes:
 
 - ``m04`` changes the sign bit of a sequence compare in the front end's
   dispatch to the bit below it. The two differ only when a bag's rows lag by
@@ -513,15 +514,29 @@ and stay out of CI, because ``m13``'s proof takes about 15 minutes:
   dispatch's sequence width (16) and queue depth (8), and needs revising if
   they change.
 - ``m12`` changes the reset value of the register port's read data, seen only
-  while ``rvalid`` is low. Its proof (``m12.eqy``, about 100 s) compares the
+  while ``rvalid`` is low. Its proof (``m12.eqy``, about 140 s) compares the
   read data while ``rvalid`` is high.
+- ``m14`` lets the landing buffer's bypass merge candidate, the slot
+  allocated on the cycle before, take a row at eight waiters instead of
+  stopping at seven. The allocation cleared the slot's waiter count, so the
+  candidate's count is zero whenever it is used. The proof
+  (``dv/mutants/eqy/m14.sby``, a SymbiYosys induction on the planted copy,
+  20 s) reads the issue stage and the slot table with every other input
+  free and shows the planted merge decision equal to the design's in every
+  reachable state, at both build sizes.
+- ``m26`` sets the id, last and response fields of the on-chip tier's
+  high row slot read tag to ones instead of zeros. Only the maintenance
+  slot's tag carries those fields to the load port, so the high slot's
+  copies are read by nothing. Its proof (``m26.eqy``, about 27 minutes)
+  leaves the tag itself unmatched, so that it is compared only through
+  what reads it, and keeps every signal's bits in one partition.
 - ``m58`` narrows the cast of the read engine's latency probe count to
   ``LAT_W`` bits. The count has no bit above them, so both copies elaborate
   to the same logic. Its proof (``m58.eqy``, about 3 minutes) keeps every
   signal's bits in one partition.
 
-``m14`` and ``m26`` are waived with the reasons in
-``dv/mutants/waivers.tsv``. The open rows are out of CI:
+``m51`` and ``m59`` are waived with the reasons in
+``dv/mutants/waivers.tsv`` and run in CI, where a waived survivor passes:
 
 - ``m51`` starts the merger's path priority on the off-chip side, so at the
   first cycle after reset in which both reducers offer a partial, the
@@ -539,8 +554,8 @@ and stay out of CI, because ``m13``'s proof takes about 15 minutes:
   ``sched_window`` checks, and states no averaging that a test could hold
   it to.
 
-Neither row can change anything the specification states, but both waivers
-are taken, so the two rows stay open and out of CI. ``sched_window`` bounds
+Neither row can change anything the specification states, which is what
+their waivers say. ``sched_window`` bounds
 ``LAND_PEAK`` from ``SCHED_MARGIN`` and the longest AR-to-RLAST time that
 the table memories saw, at a fixed latency with merging off, and checks that
 the same job in full-credit mode exceeds the bound. The latency is 64 cycles
@@ -550,4 +565,6 @@ otherwise hold the one-line rows below the bound.
 The results of the rows marked for CI, and the tests that killed them, come
 from a ``make ci`` run on the current RTL. ``m51`` and ``m59`` were run
 through every top-level test, the performance runs included, and ``m59``
-again through ``sched_window``.
+again through ``sched_window``. Once waived, both were run again through
+the runner (``scripts/mutants.py run --only``) on ``eef98ca``: each
+survived all 90 top-level tests and counted as waived.

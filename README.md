@@ -89,13 +89,13 @@ tests in the event-driven simulator as well as in Verilator.
 
 Outside CI, and run by their own targets: the performance runs on seeds 2
 and 3 (`make perf`; CI runs seed 1 inside `make test`), line and branch
-coverage (`make coverage`), the proofs of mutants m04, m12, m13 and m58 (`make mutants-eqy`), the
+coverage (`make coverage`), the proofs of mutants m04, m12, m13, m14, m26 and m58 (`make mutants-eqy`), the
 planted proof faults p01 to p04 (`make prove-rde-fault`,
 `make prove-merger-fault`, `make prove-landing-fault`), the landing buffer's
 drain-bound tasks, whose induction does not finish
 (`make prove PROVE_TASKS="landing.step landing.drain"`), synthesis and layout.
-Mutants m51 and m59 have no target that kills them and stay out of CI
-(see the known issues). `make soak` runs the random tests on many seeds with
+Mutants m51 and m59 have no target that kills them; they run in CI as
+waived rows (see the known issues). `make soak` runs the random tests on many seeds with
 drawn memory, sink and register settings at both sizes (see `dv/README.rst`).
 A clean `.ci/run` from a fresh clone of the final code took 23 minutes on
 the 8-core machine with one job per core (a reduced-size test run shared
@@ -133,7 +133,7 @@ Verification:
 | branches of `rtl/` covered | 90% | 100.0% (1,238 of 1,238), reduced-size top build | `make coverage` |
 | cover properties reached | all | 23 of 23 | `make coverage` |
 | properties proved unbounded | all listed | ID pool and merger in full; every landing property but the drain bound (see known issues) | `make prove` |
-| planted test bugs killed, proved equivalent or waived | every row | 51 of 59 drawn rows killed, 4 proved equivalent, 2 waived, 2 open; 4 of 4 planted proof faults caught | `make mutants`, `make mutants-eqy` |
+| planted test bugs killed, proved equivalent or waived | every row | 51 of 59 drawn rows killed, 6 proved equivalent, 2 waived, 0 open; 4 of 4 planted proof faults caught | `make mutants`, `make mutants-eqy` |
 
 Synthesis at the ASAP7 slow corner, 2,222 ps (450 MHz), full size
 (`make synth`):
@@ -338,16 +338,19 @@ not run, unmet or weaker than it should be.
   shared machine. Verilator gives continuous assignments no line points, so
   the line figure counts `always` blocks and functions. The exclusions and
   their reasons are listed in the verification document.
-- Mutants m51 and m59 survive every top-level test and are kept out of CI;
-  both waivers are already used (m14, m26). m51 changes which path the
-  merger favours at the first conflict after reset, and m59 keeps the read
-  engine's latency estimate from being marked known. Neither changes a
-  result, an order or a figure that the specification states: m59 gives the
-  design's figures at a fixed latency, and with a varying latency both stay
-  within the latencies seen, which is all the specification bounds. m04's equivalence proof is
-  a SymbiYosys induction on the planted copy rather than an equivalence
-  check, because it needs the bag length limit as an assumption; it holds
-  for bags of at most 1,024 rows, the specification's limit.
+- Mutants m51 and m59 survive every top-level test and hold the two
+  waivers, which m14 and m26 gave up when proved equivalent; both run in CI
+  as waived rows. m51 changes which path the merger favours at the first
+  conflict after reset, and m59 keeps the read engine's latency estimate
+  from being marked known. Neither changes a result, an order or a figure
+  that the specification states: m59 gives the design's figures at a fixed
+  latency, and with a varying latency both stay within the latencies seen,
+  which is all the specification bounds. The equivalence proofs of m04 and
+  m14 are SymbiYosys inductions on the planted copy rather than equivalence
+  checks, because each rests on an invariant of the reachable states; m04's
+  needs the bag length limit as an assumption and holds for bags of at most
+  1,024 rows, the specification's limit. The proofs stay out of CI; m26's
+  takes about 27 minutes.
 - The line and branch figure, the second mutant set's results and the proof
   times were measured on a machine shared by several jobs, so run times are
   inflated.
