@@ -107,11 +107,19 @@ their make target. Runs marked planned do not exist yet.
      - medium
      - A load write cancels every scrub of its line, queued or between its
        read and the queue.
-     - ``onchip-test``: single-bit error, load read and load write of the
-       same line 0 to 7 cycles apart, then a read that returns the written
-       data. Top-level ``ecc_scrub_write``: the same race 0 to 15 cycles
-       apart with full and partial strobes, the stored line checked through
-       the macro backdoor, then rows over the written lines, none poisoned.
+     - ``onchip-test``: a row over lines with single-bit errors fills the
+       scrub queue while a load read takes maintenance turns, and a
+       full-line or partial write of one of the lines is released 0 to 15
+       cycles after the row reaches it. The bench watches the bank commands
+       and scrub handshakes, counts writes that landed with the line's scrub
+       in flight, in a candidate register and in the queue (each must
+       occur), and checks that no bank write of the line after the load
+       write carries older data. Assertion ``a_no_stale_scrub`` in
+       ``msm_onchip``. Also a load read and load write of the same line 0
+       to 7 cycles apart. Top-level ``ecc_scrub_write``: the same race 0 to
+       15 cycles apart with full and partial strobes, the stored line
+       checked through the macro backdoor, then rows over the written
+       lines, none poisoned.
        Top-level ``ecc_scrub_write_lines``: eight lines read and written
        with full, partial and zero strobes, the two streams crossing, so
        that some writes land before the scrub of their line is written.
@@ -156,7 +164,10 @@ their make target. Runs marked planned do not exist yet.
        that is not fully overwritten with its raw data and check bits.
      - ``onchip-test``: single-bit error in word 0 and double-bit error in
        word 3, scrub, then a re-read that is still uncorrectable; partial
-       writes next to and into an uncorrectable word. Top-level
+       writes next to and into an uncorrectable word; load reads of lines
+       with a correctable and an uncorrectable word (response, data,
+       counters and scrub); zero-strobe and partial-strobe beats over lines
+       with a correctable word, an uncorrectable word or both. Top-level
        ``ecc_mixed_line``: the same line read by two bags with a scrub
        between, both poisoned, and partial load writes that keep or repair
        word 3. Top-level ``ecc_mixed_load_read``: load reads of such lines

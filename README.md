@@ -377,5 +377,7 @@ not run, unmet or weaker than it should be.
 - The top-level scrub race tests see a pending scrub only through the macro
   backdoor. In `ecc_scrub_write_lines` about 8 of 72 writes land after their
   line's read with no scrub of it written yet, and there a cancelled scrub
-  and a dropped one look the same.
+  and a dropped one look the same. The on-chip unit testbench watches the
+  scrub handshakes and sees writes land with the line's scrub in flight,
+  in a candidate register and in the queue.
 - The job overlap grew the front end's offsets storage by 16 KB of macros.
