@@ -150,9 +150,10 @@ class Netlist:
         expression = re.compile(pattern)
         found = [index for index, (cell, name, _, _) in enumerate(self.instances)
                  if self.sequential(index) and expression.search(name.lstrip("\\"))]
-        if not found:
-            raise FaultError(f"no register matches {pattern}")
-        return sorted(found, key=lambda index: self.instances[index][1])
+        if len(found) != 1:
+            names = " ".join(sorted(self.instances[index][1] for index in found)[:5])
+            raise FaultError(f"{len(found)} registers match {pattern}, expected exactly one: {names}")
+        return found
 
     def data_input(self, index):
         for pin, net, _, _ in self.pins(index):

@@ -1,6 +1,6 @@
 // The netlist starts with every register and macro output unknown. Reset is
-// held from time zero, so each control output must be known and low from the
-// first clock edge in reset, and stay known once reset is released.
+// held from time zero, so each control output must be known and low before
+// the first clock edge, and stay known once reset is released.
 module tb_gate_reset;
   import msm_pkg::*;
 
@@ -163,10 +163,11 @@ module tb_gate_reset;
 
   int errors = 0;
   int checked = 0;
+  int reset_cycles = RESET_CYCLES;
 
   task automatic fail(input string what);
     errors++;
-    $error("%s at %0t: control outputs %b", what, $time, control);
+    $error("%s at %0t: control outputs %b", what, $realtime, control);
   endtask
 
   initial begin
@@ -257,36 +258,49 @@ module tb_gate_reset;
     @(posedge i_clk);
   endtask
 
+  // outputs as the peers see them, a quarter period before each rising edge
+  task automatic check(input bit in_reset);
+    checked++;
+    if ($isunknown(control)) begin
+      fail(in_reset ? "in reset, a control output is unknown" : "after reset, a control output is unknown");
+    end else if (in_reset && control != '0) begin
+      fail("in reset, a control output is high");
+    end
+  endtask
+
   initial begin
-    // in reset: known and low from the first edge
-    @(posedge i_clk);
-    repeat (RESET_CYCLES) begin
-      @(negedge i_clk);
-      checked++;
-      if ($isunknown(control)) begin
-        fail("in reset, a control output is unknown");
-      end else if (control != '0) begin
-        fail("in reset, a control output is high");
-      end
+    // rising edges with i_rst_n low (+reset_cycles=N)
+    void'($value$plusargs("reset_cycles=%d", reset_cycles));
+    if (reset_cycles < 1) begin
+      $fatal(1, "reset_cycles must be at least 1");
     end
 
-    // after reset: known every cycle while the peers stay idle
+    // in reset: known and low before the first edge
+    #(HALF_PERIOD / 2);
+    check(1'b1);
+    repeat (reset_cycles - 1) begin
+      @(negedge i_clk);
+      #(HALF_PERIOD / 2);
+      check(1'b1);
+    end
+
+    // after reset: known from the first cycle while the peers stay idle
+    @(negedge i_clk);
     i_rst_n = 1'b1;
     repeat (IDLE_CYCLES) begin
+      #(HALF_PERIOD / 2);
+      check(1'b0);
       @(negedge i_clk);
-      checked++;
-      if ($isunknown(control)) begin
-        fail("after reset, a control output is unknown");
-      end
     end
 
     read_register(REG_ID, ID_RESET);
     read_register(REG_STATUS, STATUS_RESET);
 
     if (errors == 0) begin
-      $display("PASS gate reset: control outputs known over %0d cycles, register reads known", checked);
+      $display("PASS gate reset: control outputs known over %0d cycles after a reset of %0d, register reads known",
+               checked, reset_cycles);
     end else begin
-      $display("FAIL gate reset: %0d errors", errors);
+      $display("FAIL gate reset: %0d errors after a reset of %0d", errors, reset_cycles);
     end
     $finish;
   end
