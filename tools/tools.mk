@@ -329,15 +329,24 @@ $(PNR_NETLIST): $(PNR_RTL) $(RTL_F) syn/msm_top.sdc tools/synth.tcl
 
 # gate-level runs of the whole synthesized netlist with the kit's cell models
 # and the project's macro models: four-state from unknown values through
-# reset, then the directed test in the two-state harness from random values
+# reset, once for each reset length, then the directed test in the two-state
+# harness from random values. The lengths are the testbench's default and the
+# specification's minimum of one cycle.
+PNR_RESET_CYCLES ?= 8 1
+
+pnr_gate_reset = $(POPPY) sim -nospecify --timescale 1ns/1ps rtl/msm_pkg.sv $(1) $(PNR_CELL_MODELS) \
+  $(shell cat $(MACROS_F)) dv/gate/tb_gate_reset.sv --top tb_gate_reset +reset_cycles=$(2) > $(3) 2>&1
+
 pnr-gatesim: pnr-gatesim-reset pnr-gatesim-test
 
 pnr-gatesim-reset: $(PNR_NETLIST)
 	mkdir -p $(PNR_SIM_DIR)
-	set -o pipefail; $(POPPY) sim -nospecify --timescale 1ns/1ps rtl/msm_pkg.sv $(PNR_NETLIST) \
-	  $(PNR_CELL_MODELS) $(shell cat $(MACROS_F)) dv/gate/tb_gate_reset.sv --top tb_gate_reset \
-	  2>&1 | tee $(PNR_SIM_DIR)/reset.log
-	grep -q '^PASS gate reset' $(PNR_SIM_DIR)/reset.log
+	status=0; for cycles in $(PNR_RESET_CYCLES); do \
+	  log=$(PNR_SIM_DIR)/reset_$$cycles.log; \
+	  $(call pnr_gate_reset,$(PNR_NETLIST),$$cycles,$$log); \
+	  if ! grep '^PASS gate reset' $$log; then \
+	    grep -h -m5 'ERROR\|^FAIL gate reset' $$log; echo "FAIL gate reset of $$cycles cycles, see $$log"; status=1; fi; \
+	done; exit $$status
 
 $(PNR_SIM_DIR)/obj/tb: $(PNR_NETLIST) $(DV_MODEL_SRC) $(DV_TB_SRC) $(DV_HEADERS)
 	mkdir -p $(PNR_SIM_DIR)
@@ -366,12 +375,15 @@ pnr-gatesim-fault: pnr-gatesim
 	  --models $(PNR_CELL_MODELS) $(shell cat $(MACROS_F)) --out $(PNR_FAULT_DIR)
 	status=0; \
 	for fault in $(call PNR_FAULT_LIST,reset); do \
-	  $(POPPY) sim -nospecify --timescale 1ns/1ps rtl/msm_pkg.sv $(PNR_FAULT_DIR)/$$fault.v \
-	    $(PNR_CELL_MODELS) $(shell cat $(MACROS_F)) dv/gate/tb_gate_reset.sv --top tb_gate_reset \
-	    > $(PNR_FAULT_DIR)/$$fault.log 2>&1; \
-	  if grep -q '^FAIL gate reset' $(PNR_FAULT_DIR)/$$fault.log; then \
-	    echo "CAUGHT $$fault: FAIL gate reset, $$(grep -m1 -o 'in reset.*\|after reset.*\|register 0x.*' $(PNR_FAULT_DIR)/$$fault.log)"; \
-	  else echo "MISSED $$fault: the reset run gave no failing verdict, see $(PNR_FAULT_DIR)/$$fault.log"; status=1; fi; \
+	  caught=; \
+	  for cycles in $(PNR_RESET_CYCLES); do \
+	    log=$(PNR_FAULT_DIR)/$$fault.reset_$$cycles.log; \
+	    $(call pnr_gate_reset,$(PNR_FAULT_DIR)/$$fault.v,$$cycles,$$log); \
+	    if grep -q '^FAIL gate reset' $$log; then \
+	      caught="$$caught; reset of $$cycles, $$(grep -m1 -o 'in reset.*\|after reset.*\|register 0x.*' $$log)"; fi; \
+	  done; \
+	  if [ -n "$$caught" ]; then echo "CAUGHT $$fault: FAIL gate reset$$caught"; \
+	  else echo "MISSED $$fault: no reset run gave a failing verdict, see $(PNR_FAULT_DIR)/$$fault.reset_*.log"; status=1; fi; \
 	done; \
 	for fault in $(call PNR_FAULT_LIST,test); do \
 	  if ! $(POPPY) verilate $(DV_VERILATOR_FLAGS) -CFLAGS "$(DV_REDUCED_DEFINES)" -Mdir $(PNR_FAULT_DIR)/$$fault.obj -o tb \
