@@ -22,7 +22,8 @@ Clock and reset
 ===============
 
 The block has one clock (``i_clk``, 450 MHz target) and one synchronous
-active-low reset (``i_rst_n``). There is no clock-domain crossing.
+active-low reset (``i_rst_n``). There is no clock-domain crossing. The
+minimum reset is one cycle (one rising edge of ``i_clk`` with ``i_rst_n`` low).
 
 While ``i_rst_n`` is low, every ``valid`` and ``ready`` output of every port is
 low and ``o_irq`` is low, so no port accepts or offers a transfer. Reset
