@@ -445,6 +445,15 @@ proofs, and ``prove-rde-fault``, ``prove-merger-fault`` and
 ``prove-landing-fault`` plant the fault and show the failing trace of the
 bounded task.
 
+Copies of the synthesized netlist carry planted faults as well. Two sit on
+datapath registers and must fail the directed test on the netlist. Three
+remove the reset of a register and must fail the gate-level reset check,
+which starts from unknown values and runs once with an 8-cycle reset and once
+with the one-cycle minimum of the interface specification. Two of them (the
+interrupt register and table port 0's ``rready`` register) are seen only
+after the one-cycle reset. The testbench notes list the faults under Planted
+netlist faults.
+
 Mutants
 =======
 
