@@ -280,8 +280,10 @@ sends a read request. Every issued row, fresh or merged, takes a reader-queue
 entry carrying its row metadata and the slot to read.
 
 Each cycle the buffer accepts one beat per table port into small per-bank
-write queues and reads two consecutive lines for the off-chip reducer.
-``rready`` falls only when a write queue is full. The reducer side walks the
+write queues and reads two consecutive lines for the off-chip reducer. Both
+ports are ready while every write queue has room for two more lines, so the
+ready does not depend on the bank of the beat on offer, and ``rready`` falls
+only when a write queue is nearly full. The reducer side walks the
 reader queue in order, reads a slot only after its last beat has landed, and
 frees a slot, in issue order, after its last reader.
 

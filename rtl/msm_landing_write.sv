@@ -47,6 +47,7 @@ module msm_landing_write
   logic [  TBL_PORTS-1:0]                 accept;
   logic [  TBL_PORTS-1:0][BANK_SEL_W-1:0] beat_bank;
   logic [      BANKS-1:0]                 room;
+  logic                                   room_all;
   logic [      BANKS-1:0]                 queue_empty;
   logic [      SLOTS-1:0]                 poison_r;
   logic [      BANKS-1:0][     WORDS-1:0] written;
@@ -62,10 +63,13 @@ module msm_landing_write
   logic [      BANKS-1:0]                 clear_use1;
   logic [      BANKS-1:0]                 check_bank_ok;
 
-  // ready looks only at registered room, for two pushes into one bank
+  // Ready needs room for two pushes in every bank, not only in the beat's own
+  // bank, so that it depends on registers alone and never on the beat.
+  assign room_all = &room;
+
   for (genvar port = 0; port < TBL_PORTS; port++) begin : g_port
     assign beat_bank[port] = i_beat[port].ring[BANK_SEL_W-1:0];
-    assign o_beat_ready[port] = room[beat_bank[port]];
+    assign o_beat_ready[port] = room_all;
     assign accept[port] = i_beat_valid[port] && o_beat_ready[port];
   end
 
