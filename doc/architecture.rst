@@ -260,14 +260,16 @@ Off-chip read engine (``msm_rde``)
 ----------------------------------
 
 The read engine turns each fresh row into one AR burst of ``lines`` beats on
-the row's port. Each port keeps a 128-entry ID free list. An ID maps to the
-row's landing slot and first ring line and is freed at RLAST, which also
-pulses ``o_id_ret`` for the scheduler. Responses are accepted out of order
-across IDs. Each beat goes to the landing buffer with its slot and ring line,
-and RREADY follows the landing buffer's ready through a skid buffer. An error
-response on any beat marks the beat, and the burst still completes. The unit
-measures the AR-to-RLAST latency and reports a running average on
-``o_latency``.
+the row's port. Requests enter through a skid buffer and reach their port a
+cycle after they are taken, so the request ready comes from a flop and not
+from the port that the request names. Each port keeps a 128-entry ID free
+list. An ID maps to the row's landing slot and first ring line and is freed
+at RLAST, which also pulses ``o_id_ret`` for the scheduler. Responses are
+accepted out of order across IDs. Each beat goes to the landing buffer with
+its slot and ring line, and RREADY follows the landing buffer's ready through
+a skid buffer. An error response on any beat marks the beat, and the burst
+still completes. The unit measures the AR-to-RLAST latency and reports a
+running average on ``o_latency``.
 
 Landing buffer and miss merge (``msm_landing``)
 -----------------------------------------------

@@ -46,31 +46,50 @@ module msm_rde
   localparam logic [LAT_W-1:0] LAT_MAX = '1;
   localparam int LAT_SMOOTH = 3;
 
-  logic [       TBL_PORTS-1:0] req_valid;
-  logic [       TBL_PORTS-1:0] req_ready;
-  logic [       TBL_PORTS-1:0] port_idle;
+  logic    [       TBL_PORTS-1:0] req_valid;
+  logic    [       TBL_PORTS-1:0] req_ready;
+  logic    [       TBL_PORTS-1:0] port_idle;
 
   // latency probe
-  logic                        probe_busy_r;
-  logic                        probe_port_r;
-  logic [        TBL_ID_W-1:0] probe_id_r;
-  logic [           LAT_W-1:0] probe_count_r;
-  logic                        latency_known_r;
-  logic [           LAT_W-1:0] latency_r;
-  logic                        ar0_fire;
-  logic                        ar1_fire;
-  logic                        r0_first;
-  logic                        r1_first;
-  logic                        probe_done;
+  logic                           probe_busy_r;
+  logic                           probe_port_r;
+  logic    [        TBL_ID_W-1:0] probe_id_r;
+  logic    [           LAT_W-1:0] probe_count_r;
+  logic                           latency_known_r;
+  logic    [           LAT_W-1:0] latency_r;
+  logic                           ar0_fire;
+  logic                           ar1_fire;
+  logic                           r0_first;
+  logic                           r1_first;
+  logic                           probe_done;
   /* verilator lint_off UNUSEDSIGNAL */
   // the low bits fall away in the divide by eight
-  logic [LAT_W+LAT_SMOOTH-1:0] latency_blend;
+  logic    [LAT_W+LAT_SMOOTH-1:0] latency_blend;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Requests enter through a skid buffer, so the ready comes from its flop and
+  // not from the port that the request names.
+  logic                           rd_valid;
+  logic                           rd_ready;
+  rd_req_t                        rd;
+
+  msm_skid #(
+      .WIDTH($bits(rd_req_t))
+  ) u_rd_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_rd_valid),
+      .o_ready(o_rd_ready),
+      .i_data (i_rd),
+      .o_valid(rd_valid),
+      .i_ready(rd_ready),
+      .o_data (rd)
+  );
+
   // request to the port named in the request
-  assign req_valid[0] = i_rd_valid && !i_rd.port;
-  assign req_valid[1] = i_rd_valid && i_rd.port;
-  assign o_rd_ready   = req_ready[i_rd.port];
+  assign req_valid[0] = rd_valid && !rd.port;
+  assign req_valid[1] = rd_valid && rd.port;
+  assign rd_ready     = req_ready[rd.port];
 
   msm_rde_port #(
       .LANDING_BYTES(LANDING_BYTES)
@@ -79,7 +98,7 @@ module msm_rde
       .i_rst_n      (i_rst_n),
       .i_req_valid  (req_valid[0]),
       .o_req_ready  (req_ready[0]),
-      .i_req        (i_rd),
+      .i_req        (rd),
       .m_axi_arid   (m_axi0_arid),
       .m_axi_araddr (m_axi0_araddr),
       .m_axi_arlen  (m_axi0_arlen),
@@ -107,7 +126,7 @@ module msm_rde
       .i_rst_n      (i_rst_n),
       .i_req_valid  (req_valid[1]),
       .o_req_ready  (req_ready[1]),
-      .i_req        (i_rd),
+      .i_req        (rd),
       .m_axi_arid   (m_axi1_arid),
       .m_axi_araddr (m_axi1_araddr),
       .m_axi_arlen  (m_axi1_arlen),
@@ -170,7 +189,7 @@ module msm_rde
   end
 
   assign o_latency = latency_r;
-  assign o_idle    = &port_idle;
+  assign o_idle    = &port_idle && !rd_valid;
 
 `ifndef SYNTHESIS
   a_rd_stable :
