@@ -89,9 +89,10 @@ Placement map (``msm_placement``)
 Each copy holds, per table, the meta (``D`` and range count) in flops reset
 to zero and the 1,536-bit range word in a single-port RAM of 512 words (both
 copies), built from twelve 256 x 256 macros. A lookup returns meta and word
-exactly two cycles after the request handshake with no backpressure. A
-pending map command takes the RAM before a lookup, so commands complete
-within a few cycles.
+exactly two cycles after the request handshake with no backpressure. A map
+command takes the RAM in the cycle after it is first offered, and lookups
+are refused in that cycle only, so neither ready depends on a valid of the
+other side. Commands complete within a few cycles.
 
 Job front end (``msm_frontend``)
 --------------------------------

@@ -29,12 +29,13 @@ module msm_placement
   } op_e;
 
   logic                    ready_r;
+  logic                    cmd_turn_r;
   logic                    cmd_fire;
   logic                    req_fire;
   logic      [ENTRY_W-1:0] entry;
   op_e                     op;
 
-  map_meta_t               meta_r    [ENTRIES];
+  map_meta_t               meta_r     [ENTRIES];
   map_word_t               ram_rdata;
 
   op_e                     op_s1_r;
@@ -52,9 +53,18 @@ module msm_placement
     end
   end
 
-  // commands win the single port
-  assign o_cmd_ready = ready_r;
-  assign o_req_ready = ready_r && !i_cmd_valid;
+  // A command takes the port in the cycle after it is offered, and lookups
+  // wait in that cycle only, so neither ready depends on a valid.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_turn_r <= 1'b0;
+    end else begin
+      cmd_turn_r <= i_cmd_valid && !cmd_fire;
+    end
+  end
+
+  assign o_cmd_ready = ready_r && cmd_turn_r;
+  assign o_req_ready = ready_r && !cmd_turn_r;
   assign cmd_fire    = i_cmd_valid && o_cmd_ready;
   assign req_fire    = i_req_valid && o_req_ready;
 
@@ -128,6 +138,8 @@ module msm_placement
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lkp_valid |-> $past(req_fire, 2));
   a_cmd_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_fire |-> ##2 o_rsp_valid);
+  a_cmd_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid && !o_cmd_ready |=> cmd_fire);
   a_req_stable :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
     i_req_valid && !o_req_ready |=> i_req_valid && $stable(
