@@ -230,6 +230,11 @@ module msm_frontend
       .o_idle       (fetch_idle)
   );
 
+  // job log entry
+  errlog_t job_log;
+  logic    log_valid_r;
+  errlog_t log_r;
+
   msm_fe_job #(
       .BEATS_W    (BEATS_W),
       .WORD_ADDR_W(WORD_ADDR_W)
@@ -273,7 +278,7 @@ module msm_frontend
       .i_jout_ready   (i_jout_ready),
       .o_jout         (o_jout),
       .o_log_valid    (log_valid),
-      .o_log          (o_log),
+      .o_log          (job_log),
       .o_idle         (job_idle)
   );
 
@@ -547,10 +552,28 @@ module msm_frontend
   assign o_on_valid = on_valid && i_rst_n;
   assign o_close_valid = close_valid && i_rst_n;
   assign o_jout_valid = jout_valid && i_rst_n;
-  assign o_log_valid = log_valid && i_rst_n;
+  assign o_log_valid = log_valid_r && i_rst_n;
+
+  // The log entry of a job is due when its record is taken. It is registered
+  // here so that the record's ready never reaches the log outputs.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      log_valid_r <= 1'b0;
+    end else begin
+      log_valid_r <= log_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (log_valid) begin
+      log_r <= job_log;
+    end
+  end
+
+  assign o_log = log_r;
 
   assign o_idle = fetch_idle && job_idle && offs_idle && bag_idle && idx_idle && wgt_idle &&
-      cls_idle && disp_idle;
+      cls_idle && disp_idle && !log_valid_r;
 
 `ifndef SYNTHESIS
   a_pl_stable :
@@ -565,6 +588,11 @@ module msm_frontend
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_jout_valid && !i_jout_ready |=> o_jout_valid && $stable(
       o_jout
+  ));
+  a_log_after_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_log_valid |-> o_log.cause != '0 && $past(
+      o_jout_valid && i_jout_ready
   ));
   a_weights_paired :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
