@@ -6,3 +6,6 @@ include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 export DESIGN_NAME     = $(PNR_UNIT)
 export DESIGN_NICKNAME = $(PNR_UNIT)
 export SDC_FILE        = $(PROJECT_DIR)/syn/msm_unit.sdc
+
+# floorplan settings of one unit, where its macros need them
+-include $(PNR_CONFIG_DIR)/$(PNR_UNIT).mk
