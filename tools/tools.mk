@@ -246,7 +246,7 @@ $$(PNR_UNIT_NET_$(1)): $(filter %.sv %.v,$(shell cat syn/units/$(1).f 2>/dev/nul
 # A new netlist starts the layout afresh. Later calls pass the copied netlist
 # with -o, or the flow would redo every stage; the flow's make names its
 # targets relative to its own folder, so -o must too.
-$$(PNR_UNIT_FINAL_$(1)): $$(PNR_UNIT_NET_$(1)) syn/pnr/config.mk syn/pnr/unit.mk
+$$(PNR_UNIT_FINAL_$(1)): $$(PNR_UNIT_NET_$(1)) syn/pnr/config.mk syn/pnr/unit.mk $(wildcard syn/pnr/$(1).mk)
 	if [ ! -e $$(PNR_UNIT_FLOW_$(1))/results/asap7/$(1)/base/1_2_yosys.v ] || \
 	   [ -n "$$$$(find $$? -newer $$(PNR_UNIT_FLOW_$(1))/results/asap7/$(1)/base/1_2_yosys.v)" ]; then \
 	  rm -rf $$(PNR_UNIT_FLOW_$(1)) && mkdir -p $$(PNR_UNIT_FLOW_$(1)) && \
