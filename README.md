@@ -324,14 +324,15 @@ not run, unmet or weaker than it should be.
 - The netlist simulation's reset check (`dv/gate/tb_gate_reset.sv`) requires
   the outputs low from the first edge in reset, while the RTL testbench
   checks them from the cycle in which `i_rst_n` falls.
-- The seed sweep (`make soak` at both sizes, 905 runs with drawn memory,
-  sink and register settings, and the directed tests on one new seed) ran
-  before the fixes it led to: a shorter row poisoned through a longer read
-  it joined (design review, row 21) and `STATUS.idle` lagging the last
-  completion while landing slots were freed, which the specification now
-  states. Only the directed cases of those two faults were run after the
-  fixes, not the whole sweep. Settings given with `+set` are lost at a
-  test's own mid-test reset.
+- The seed sweep (`make soak` at both sizes) was run again on commit
+  eef98ca, after the two fixes that its first run led to (a shorter row
+  poisoned through a longer read it joined, design review row 21, and
+  `STATUS.idle` lagging the last completion). With the soak held to an
+  85-minute budget at two jobs, it made 767 runs in 93 minutes against the
+  first sweep's 905: seeds 1000 to 1046 of every random test at both sizes
+  with drawn memory, sink and register settings (659 runs), and the
+  directed tests on seed 1000 at both sizes (108 runs). All passed. RTL
+  committed after eef98ca has not been swept.
 - Coverage (`make coverage`) is measured on the reduced-size top-level build,
   because the instrumented full-size model takes too long to compile, and is
   not part of CI: from a clean build it took 24 minutes with two jobs on the
