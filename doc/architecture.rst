@@ -367,7 +367,8 @@ has arrived and every tier with rows has delivered. The release stage takes
 the oldest slot once complete, reads its vector, multiplies by ``R[n]`` in
 mean mode (a 1,024-entry constant table), rounds to the output format with 16
 lanes per cycle and sends the vector to the output stage. It pulses
-``o_slot_free`` and writes the log entry of a poisoned bag.
+``o_slot_free`` in the cycle after the output stage takes the vector's last
+beat, and writes the log entry of a poisoned bag.
 
 Output stage (``msm_output``)
 -----------------------------

@@ -376,11 +376,11 @@ order, that a bag is read out only after its close record is in and every
 path with rows has delivered and written back its whole partial, that a path
 without rows delivers nothing, that each partial beat is written once and
 added at most once, that a reused slot holds no state of its previous bag,
-that a credit returns only after its bag was released, and that either
-path's input is accepted within 12 cycles. The slots and order tasks rely on
-each other's proved invariants, and the acceptance bound relies on the read
-spacing proved by the slots task. The bound of 12 is proved but not shown to
-be tight.
+that a credit returns only after its bag was released and sent, and that
+either path's input is accepted within 12 cycles. The slots and order tasks
+rely on each other's proved invariants, and the acceptance bound relies on
+the read spacing proved by the slots task. The bound of 12 is proved but not
+shown to be tight.
 
 Landing buffer and miss merge
 -----------------------------

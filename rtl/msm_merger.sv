@@ -480,7 +480,9 @@ module msm_merger
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     accept_wait_r[PATH_ON] <= 4'(ACCEPT_BOUND) && accept_wait_r[PATH_OFF] <= 4'(ACCEPT_BOUND));
   a_slot_free_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slot_free |-> o_vb_valid && o_vb.last);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slot_free |-> $past(
+      o_vb_valid && i_vb_ready && o_vb.last
+  ));
   a_vb_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_vb_valid && !i_vb_ready |=> o_vb_valid && $stable(

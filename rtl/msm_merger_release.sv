@@ -271,8 +271,19 @@ module msm_merger_release
       .o_count     (fifo_count)
   );
 
-  assign o_slot_free = o_vb_valid && i_vb_ready && o_vb.last;
-  assign o_idle = flight_r == '0 && !o_vb_valid;
+  // slot credit, a cycle after the last beat is taken
+  logic slot_free_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_free_r <= 1'b0;
+    end else begin
+      slot_free_r <= o_vb_valid && i_vb_ready && o_vb.last;
+    end
+  end
+
+  assign o_slot_free = slot_free_r;
+  assign o_idle = flight_r == '0 && !o_vb_valid && !slot_free_r;
 
 `ifndef SYNTHESIS
   a_push_room :

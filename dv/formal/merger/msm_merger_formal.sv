@@ -242,7 +242,7 @@ module msm_merger_formal
         granted_r[rel_slot] <= '0;
         sent_r[rel_slot]    <= '0;
       end
-      if (slot_free) begin
+      if (vb_valid && i_vb_ready && vb.last) begin
         out_seq_r <= out_seq_r + 1'b1;
       end
     end
@@ -318,8 +318,8 @@ module msm_merger_formal
     end
   end
 
-  // the credit comes back only after the bag has been released
-  assign ok_slot_free = !slot_free || out_seq_r != release_seq_r;
+  // the credit comes back only after the bag has been released and has left
+  assign ok_slot_free = !slot_free || (freed_seq_r != out_seq_r && freed_seq_r != release_seq_r);
 
   // slot state holds the current bag of the slot and nothing older
   always_comb begin
@@ -443,7 +443,7 @@ module msm_merger_formal
   assign ok_h_seq = admitted <= SEQ_W'(SLOTS) && closed <= admitted
       && admit_seq_r - freed_seq_r <= SEQ_W'(SLOTS)
       && release_seq_r - freed_seq_r <= admit_seq_r - freed_seq_r
-      && freed_seq_r == (CREDIT_AT_RELEASE ? release_seq_r : out_seq_r)
+      && freed_seq_r == (CREDIT_AT_RELEASE ? release_seq_r : out_seq_r - SEQ_W'(slot_free))
       && rel_slot == slot_of(release_seq_r);
 
   // close records against the bag admitted to each slot
