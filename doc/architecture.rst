@@ -60,6 +60,13 @@ before ``RING_PROD`` and ``CTRL.enable`` is 1 and ``CTRL.stop`` is 0. On each
 ``RING_CONS`` at the same edge as the status unit sets the job-done
 interrupt.
 
+``STATUS.idle`` and ``STATUS.halted`` are flops. Each cycle ``idle`` loads 1
+when the intake pointer equals ``RING_CONS`` and every bit of
+``i_units_idle`` is 1, and ``halted`` loads the same with ``CTRL.stop`` at 1.
+The top level passes the idle outputs of the front end, scheduler, landing
+buffer, read engine, on-chip tier, both reducers, merger and output stage as
+``i_units_idle``, one bit each, and the register unit forms their AND.
+
 A ``MAP_CMD`` write sends one ``map_cmd_t`` to the placement map and holds
 its write response until ``o_rsp_valid`` returns. A read-back loads the
 response meta and word into the staging registers.

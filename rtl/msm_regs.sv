@@ -1,7 +1,8 @@
 module msm_regs
   import msm_pkg::*;
 #(
-    parameter int LANDING_BYTES = LANDING_BYTES_FULL
+    parameter int LANDING_BYTES = LANDING_BYTES_FULL,
+    parameter int IDLE_UNITS = 9
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -43,8 +44,8 @@ module msm_regs
 
     // status window
     output sreg_req_t o_sreg_req,
-    input  sreg_rsp_t i_sreg_rsp,
-    input  logic      i_units_idle
+    input sreg_rsp_t i_sreg_rsp,
+    input logic [IDLE_UNITS-1:0] i_units_idle
 );
 
   localparam int DATA_W = AXIL_DATA_W;
@@ -88,7 +89,8 @@ module msm_regs
   logic [     DATA_W-1:0] stage_rdata;
 
   msm_regs_access #(
-      .LANDING_BYTES(LANDING_BYTES)
+      .LANDING_BYTES(LANDING_BYTES),
+      .IDLE_UNITS   (IDLE_UNITS)
   ) u_access (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),

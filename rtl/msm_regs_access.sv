@@ -2,6 +2,7 @@ module msm_regs_access
   import msm_pkg::*;
 #(
     parameter int LANDING_BYTES = LANDING_BYTES_FULL,
+    parameter int IDLE_UNITS = 9,
     localparam int DATA_W = AXIL_DATA_W,
     localparam int ENTRY_W = $clog2(RING_ENTRIES),
     localparam int RING_WORD_W = $clog2(LINE_W / AXIL_DATA_W),
@@ -31,7 +32,7 @@ module msm_regs_access
 
     // control and status registers
     output cfg_t o_cfg,
-    input  logic i_units_idle,
+    input logic [IDLE_UNITS-1:0] i_units_idle,
 
     // job ring writes
     output logic [     DATA_W-1:0] o_wr_data,
@@ -194,6 +195,7 @@ module msm_regs_access
   logic        [WINDOW_W-1:0] sched_margin_r;
   logic                       idle_r;
   logic                       halted_r;
+  logic                       units_idle;
 
   // ring RAM requests
   logic                       ring_wb;
@@ -514,13 +516,15 @@ module msm_regs_access
   end
 
   // idle and halted, registered
+  assign units_idle = &i_units_idle;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       idle_r   <= 1'b1;
       halted_r <= 1'b0;
     end else begin
-      idle_r   <= i_units_idle && i_drained;
-      halted_r <= stop_r && i_units_idle && i_drained;
+      idle_r   <= units_idle && i_drained;
+      halted_r <= stop_r && units_idle && i_drained;
     end
   end
 

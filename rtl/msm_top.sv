@@ -220,7 +220,6 @@ module msm_top
   errlog_t   mg_log;
   logic      out_log_valid;
   errlog_t   out_log;
-  logic      units_idle;
   logic      fe_idle;
   logic      sched_idle;
   logic      landing_idle;
@@ -267,7 +266,8 @@ module msm_top
     .i_map_rsp_word  (map_rsp_word),
     .o_sreg_req      (sreg_req),
     .i_sreg_rsp      (sreg_rsp),
-    .i_units_idle    (units_idle)
+    .i_units_idle    ({fe_idle, sched_idle, landing_idle, rde_idle, onchip_idle, on_red_idle,
+                       off_red_idle, merger_idle, output_idle})
   );
 
   msm_placement u_placement (
@@ -594,9 +594,6 @@ module msm_top
     .i_land_lines   (land_lines),
     .o_irq          (o_irq)
   );
-
-  assign units_idle = fe_idle && sched_idle && landing_idle && rde_idle && onchip_idle
-                   && on_red_idle && off_red_idle && merger_idle && output_idle;
 
 `ifndef SYNTHESIS
   logic pl_copy_r;

@@ -69,7 +69,7 @@ module tb_regs;
       .i_map_rsp_word ('0),
       .o_sreg_req     (sreg_req),
       .i_sreg_rsp     ('0),
-      .i_units_idle   (1'b1)
+      .i_units_idle   ('1)
   );
 
   // host's view of the ring
