@@ -295,6 +295,35 @@ their make target. Runs marked planned do not exist yet.
        exactly the rows that consume it.
      - Top-level ``shared_storage_row_error`` (found by the seed sweep of
        ``make soak``).
+   * - 22
+     - The block is laid out unit by unit, each port with its own share of
+       the period. Five units had a ready or pulse output that depended
+       combinationally on an input (the landing buffer's beat ready on the
+       beat's bank, the read engine's request ready on the request's port,
+       the placement map's lookup ready on a map command, the merger's slot
+       credit on the output stage's ready, the front end's log valid on the
+       job record's ready), the reducer's stall event did too, and the top
+       formed the counted events and the idle flag with gates of its own.
+       Such a path crosses a third unit or the top with no budget left, so
+       the unit layouts say nothing about it.
+     - high
+     - The unit constraints split every unit-to-unit path at the border,
+       half the period on each side. Each of those outputs now comes from a
+       register or a skid buffer, the status unit forms the events from
+       their terms and the register unit the idle flag, so the top holds
+       only wiring.
+     - ``make pnr``: every unit laid out at 450 MHz with its port budgets;
+       the top-level tests, unchanged, for the behaviour.
+   * - 23
+     - The reducer's INT8 dequantize started from the format register,
+       which fans out to 64 lanes before the element select, so the
+       multiply, normalize and slot rotate of one stage missed the period
+       once the unpack was kept whole for the equivalence check.
+     - medium
+     - INT8 elements reach the unpack on their own input, and the format
+       only selects the result.
+     - ``make pnr`` (reducer row); top-level ``int8_rows`` and
+       ``cover_int8_scales``.
 
 Invariants
 ----------
