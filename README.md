@@ -196,8 +196,8 @@ PNR_STAGE=grt`):
 | router violations | not measured, detailed route not run | |
 | equivalence, netlist after global route against the synthesized one | equivalent, registers paired, in 61 s and 4.6 GB (a first run ran out of the default 5 GB budget, and the rerun had `PNR_EQ_RSS=10`) | |
 | equivalence, synthesized netlist against RTL | not run on this netlist, see the known issues | |
-| simulation of the netlist after global route from X (`make pnr-gatesim`) | control outputs known through reset, `bf16_single_table` passes | |
-| planted netlist faults caught (`make pnr-gatesim-fault`) | 3 of 5: the two datapath faults and the reset fault on `CTRL.stop` (see the known issues) | |
+| simulation of the synthesized netlist of the current RTL from X (`make pnr-gatesim`) | control outputs known through an 8-cycle and a one-cycle reset, `bf16_single_table` passes | |
+| planted netlist faults caught (`make pnr-gatesim-fault`) | 5 of 5, the reset faults on the interrupt and `rready` registers after the one-cycle reset only (see the known issues) | |
 
 Synthesis of the reduced build took 11 minutes and the flow 73 minutes to the
 end of global route on 6 threads (`make pnr-times`), on a machine shared
@@ -256,15 +256,12 @@ not run, unmet or weaker than it should be.
   borders.
 - The planted netlist faults (`make pnr-gatesim-fault`) are three reset
   faults and two datapath faults on bit 20 of lane 0, which seed 1 of
-  `bf16_single_table` exercises. On the current netlist the two reset faults
-  on the interrupt register and on table port 0's `rready` register are not
-  caught, and the target fails. Since the ports are closed by `i_rst_n` in
-  reset, those registers' unknown value no longer reaches the outputs there,
-  and after reset both load known values from registers that were reset, so
-  the reset check cannot see them. The third reset fault, on `CTRL.stop`,
-  which holds its value until written, is caught by the `STATUS` read. A
-  lost reset that reaches no control output and no register read is not
-  seen by the reset check.
+  `bf16_single_table` exercises. The reset faults on the interrupt register
+  and on table port 0's `rready` register are caught only by the reset
+  check's one-cycle run: after a longer reset both registers have loaded
+  known values from registers that were reset, and the ports are closed by
+  `i_rst_n` while it is held. A lost reset that reaches no control output
+  and no register read is not seen by the reset check.
 - The hold margin of the layout is 15 ps at BC. The flow notes give 0.15 ns
   for a kit timed in nanoseconds at a far longer period, and 15 ps is a
   reading of that for ASAP7 that has not been confirmed. The macros have one Liberty
@@ -321,9 +318,6 @@ not run, unmet or weaker than it should be.
 - A row joins a read in flight only when both cover the same number of
   lines, so rows of tables of different row lengths that share storage no
   longer merge with each other.
-- The netlist simulation's reset check (`dv/gate/tb_gate_reset.sv`) requires
-  the outputs low from the first edge in reset, while the RTL testbench
-  checks them from the cycle in which `i_rst_n` falls.
 - The seed sweep (`make soak` at both sizes) was run again on commit
   eef98ca, after the two fixes that its first run led to (a shorter row
   poisoned through a longer read it joined, design review row 21, and
