@@ -500,11 +500,16 @@ directory use 1r1w arrays.
    * - history ring
      - 256 entries
      - 1r1w
-     - fakeregfile_128x64
+     - fakeregfile_64x64
    * - merge directory
      - set-associative
      - 1r1w
-     - fakeregfile_128x64 or fakeregfile_64x64
+     - fakeregfile_64x64
+
+The register-file wrapper stacks 64 x 64 macros for arrays deeper than 64
+entries. The 128 x 64 macro is not used, because its power rails run 48 nm
+from its signal pins and detailed route left spacing violations at every one
+placed.
 
 Budgets
 =======

@@ -14,8 +14,10 @@ module msm_ram_1r1w #(
   localparam int ADDR_W = $clog2(DEPTH);
   localparam bit USE_FLOPS = DEPTH * WIDTH <= 4096;
 
-  // register-file macros: 32x46, 64x64, and 128x64 stacked for deeper arrays
-  localparam int MACRO_DEPTH = DEPTH <= 32 ? 32 : DEPTH <= 64 ? 64 : 128;
+  // Register-file macros: 32x46, and 64x64 stacked for deeper arrays. The
+  // 128x64 macro is not used because its power rails run 48 nm from its
+  // signal pins, closer than the router can reach them without violations.
+  localparam int MACRO_DEPTH = DEPTH <= 32 ? 32 : 64;
   localparam int MACRO_WIDTH = MACRO_DEPTH == 32 ? 46 : 64;
   localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int COLS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
@@ -72,20 +74,8 @@ module msm_ram_1r1w #(
               .wdata_in (wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
               .wmask_in ({MACRO_WIDTH{1'b1}})
           );
-        end else if (MACRO_DEPTH == 64) begin : g_64x64
+        end else begin : g_64x64
           fakeregfile_64x64 u_macro (
-              .rclk     (i_clk),
-              .wclk     (i_clk),
-              .ren_in   (row_re),
-              .raddr_in (MACRO_ADDR_W'(i_raddr)),
-              .rdata_out(rdata_row[row][col*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wen_in   (row_we),
-              .waddr_in (MACRO_ADDR_W'(i_waddr)),
-              .wdata_in (wdata_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in ({MACRO_WIDTH{1'b1}})
-          );
-        end else begin : g_128x64
-          fakeregfile_128x64 u_macro (
               .rclk     (i_clk),
               .wclk     (i_clk),
               .ren_in   (row_re),
