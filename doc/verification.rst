@@ -508,7 +508,7 @@ the time-out, fails the run and never counts as killed.
      - 0
      -
 
-``m22`` and ``m36`` left the table because their lines are gone. ``m04``,
+``m22``, ``m36`` and ``m57`` left the table because their lines are gone. ``m04``,
 ``m12``, ``m13``, ``m14``, ``m26`` and ``m58`` are proved equivalent by
 ``make mutants-eqy`` and stay out of CI, because the proofs of ``m13`` and
 ``m26`` take about 15 and 27 minutes:
