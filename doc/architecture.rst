@@ -264,6 +264,12 @@ at the horizon or after eight passes. Its sum ``P`` sets the issue window
 never searches a RAM on the issue path. ``CTRL.full_credit`` replaces the
 window with the full landing buffer.
 
+The walk only sizes the issue window. Rows issue in stream order against
+landing credits whatever the window, so a wrong annotation (for example a
+history entry matched after its 16-bit sequence tag has wrapped, when a table
+returns more than 65,536 rows after its last row) can change the pacing of
+reads and never an order, a credit, a landing slot or a result.
+
 Off-chip read engine (``msm_rde``)
 ----------------------------------
 
