@@ -495,8 +495,8 @@ the time-out, fails the run and never counts as killed.
      - 0
      - 0
      -
-   * - ``m31`` to ``m61`` (30 rows)
-     - 27
+   * - ``m31`` to ``m61`` (29 rows)
+     - 26
      - 1
      - 2
      - 0
@@ -523,7 +523,7 @@ the time-out, fails the run and never counts as killed.
   dispatch's sequence width (16) and queue depth (8), and needs revising if
   they change.
 - ``m12`` changes the reset value of the register port's read data, seen only
-  while ``rvalid`` is low. Its proof (``m12.eqy``, about 140 s) compares the
+  while ``rvalid`` is low. Its proof (``m12.eqy``, about 130 s) compares the
   read data while ``rvalid`` is high.
 - ``m14`` lets the landing buffer's bypass merge candidate, the slot
   allocated on the cycle before, take a row at eight waiters instead of
@@ -575,5 +575,5 @@ The results of the rows marked for CI, and the tests that killed them, come
 from a ``make ci`` run on the current RTL. ``m51`` and ``m59`` were run
 through every top-level test, the performance runs included, and ``m59``
 again through ``sched_window``. Once waived, both were run again through
-the runner (``scripts/mutants.py run --only``) on ``eef98ca``: each
-survived all 90 top-level tests and counted as waived.
+the runner (``scripts/mutants.py run --only``) on ``088d937``: each
+survived all 94 top-level tests and counted as waived.
