@@ -133,7 +133,7 @@ Verification:
 | branches of `rtl/` covered | 90% | 100.0% (1,238 of 1,238), reduced-size top build | `make coverage` |
 | cover properties reached | all | 23 of 23 | `make coverage` |
 | properties proved unbounded | all listed | ID pool and merger in full; every landing property but the drain bound (see known issues) | `make prove` |
-| planted test bugs killed, proved equivalent or waived | every row | 51 of 59 drawn rows killed, 6 proved equivalent, 2 waived, 0 open; 4 of 4 planted proof faults caught | `make mutants`, `make mutants-eqy` |
+| planted test bugs killed, proved equivalent or waived | every row | 50 of 58 drawn rows killed, 6 proved equivalent, 2 waived, 0 open (m57 left the table with its line); 4 of 4 planted proof faults caught | `make mutants`, `make mutants-eqy` |
 
 Synthesis at the ASAP7 slow corner, 2,222 ps (450 MHz), full size
 (`make synth`):
