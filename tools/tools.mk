@@ -234,14 +234,26 @@ PNR_UNIT_NET_$(1)   := $(PNR_UNIT_ROOT)/$(1)/synth/$(1).v
 PNR_UNIT_FLOW_$(1)  := $(PNR_UNIT_ROOT)/$(1)/flow
 PNR_UNIT_FINAL_$(1) := $(PNR_UNIT_ROOT)/$(1)/flow/results/asap7/$(1)/base/6_final.v
 
-$$(PNR_UNIT_NET_$(1)): $(filter %.sv %.v,$(shell cat syn/units/$(1).f 2>/dev/null)) syn/units/$(1).f \
+# A netlist that comes out the same as before keeps its time, so that a
+# change to a file the unit reads but does not build from (a RAM wrapper
+# branch it never takes, say) does not start its layout afresh.
+$$(PNR_UNIT_NET_$(1)): $$(PNR_UNIT_DIR_$(1))/synth.stamp ;
+
+$$(PNR_UNIT_DIR_$(1))/synth.stamp: $(filter %.sv %.v,$(shell cat syn/units/$(1).f 2>/dev/null)) syn/units/$(1).f \
     syn/msm_unit.sdc tools/synth.tcl
+	mkdir -p $$(PNR_UNIT_DIR_$(1))
+	rm -f $$(PNR_UNIT_DIR_$(1))/previous.v
+	if [ -e $$(PNR_UNIT_NET_$(1)) ]; then cp -p $$(PNR_UNIT_NET_$(1)) $$(PNR_UNIT_DIR_$(1))/previous.v; fi
 	rm -rf $$(PNR_UNIT_DIR_$(1))/synth
 	mkdir -p $$(PNR_UNIT_DIR_$(1))/synth
 	set -o pipefail; SYNTH_STAGES=$$(abspath $$(PNR_UNIT_DIR_$(1)))/synth/stages SYNTH_KEEP="$(pnr_keep_$(1))" \
 	  /usr/bin/time -f 'Elapsed time: %E' $(GATESYN) tools/synth.tcl $(1) $$(PNR_UNIT_DIR_$(1))/synth \
 	  syn/msm_unit.sdc syn/units/$(1).f $(SYNTH_LIB_DIR) $(PNR_UNIT_CORES) $(pnr_params_$(1)) \
 	  > $$(PNR_UNIT_DIR_$(1))/synth/synth.log 2>&1
+	if cmp -s $$(PNR_UNIT_DIR_$(1))/previous.v $$(PNR_UNIT_NET_$(1)); then \
+	  touch -r $$(PNR_UNIT_DIR_$(1))/previous.v $$(PNR_UNIT_NET_$(1)); fi
+	rm -f $$(PNR_UNIT_DIR_$(1))/previous.v
+	touch $$@
 
 # A new netlist starts the layout afresh. Later calls pass the copied netlist
 # with -o, or the flow would redo every stage; the flow's make names its
