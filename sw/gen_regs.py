@@ -45,6 +45,8 @@ def emit_fields(lines, prefix, fields):
         define(lines, name + "_SHIFT", str(field["lsb"]))
         define(lines, name + "_WIDTH", str(field["width"]))
         define(lines, name + "_MASK", hex_u(mask_of(field["width"]) << field["lsb"]))
+        if "value" in field:
+            define(lines, name + "_VALUE", hex_u(as_int(field["value"])))
 
 
 def emit_register(lines, reg):
@@ -251,6 +253,11 @@ class Checker:
                 self.expect(what + " bit", field["lsb"], field["pkg"])
             if "pkg_width" in field:
                 self.expect(what + " width", field["width"], field["pkg_width"])
+            if "value" in field:
+                if field["reset"] == "unknown" or as_int(field["value"]) != as_int(field["reset"]):
+                    self.failures.append("%s value is not its reset value" % what)
+                if as_int(field["value"]) >> field["width"]:
+                    self.failures.append("%s value does not fit its width" % what)
         return used
 
     def run(self):

@@ -22,12 +22,17 @@
 #define MSM_HOST_ID_WEIGHTS                      3
 #define MSM_HOST_WR_ID                           0
 
-/* ID (RO): block identifier and version */
+/* ID (RO): block identifier and major version */
 #define MSM_REG_ID                               0x0000u
 #define MSM_ID_RESET                             0x4D534D01u
-#define MSM_ID_VALUE_SHIFT                       0
-#define MSM_ID_VALUE_WIDTH                       32
-#define MSM_ID_VALUE_MASK                        0xFFFFFFFFu
+#define MSM_ID_MAJOR_SHIFT                       0
+#define MSM_ID_MAJOR_WIDTH                       8
+#define MSM_ID_MAJOR_MASK                        0x000000FFu
+#define MSM_ID_MAJOR_VALUE                       0x00000001u
+#define MSM_ID_BLOCK_SHIFT                       8
+#define MSM_ID_BLOCK_WIDTH                       24
+#define MSM_ID_BLOCK_MASK                        0xFFFFFF00u
+#define MSM_ID_BLOCK_VALUE                       0x004D534Du
 
 /* CTRL (RW): control */
 #define MSM_REG_CTRL                             0x0004u
@@ -183,7 +188,7 @@
 #define MSM_REG_ERRLOG_POP                       0x0420u
 #define MSM_ERRLOG_POP_RESET                     0x00000000u
 
-/* ECC_ADDR (RO): tier line of the latest ECC error */
+/* ECC_ADDR (RO): tier line of the latest read with a corrected word */
 #define MSM_REG_ECC_ADDR                         0x0424u
 #define MSM_ECC_ADDR_RESET                       0x00000000u
 #define MSM_ECC_ADDR_LINE_SHIFT                  0
