@@ -770,7 +770,7 @@ Address bits 1:0 are ignored. The port answers OKAY except where stated.
      - ``ID``
      - RO
      - 0x4D534D01
-     - block identifier and version
+     - block identifier and major version
    * - 0x0004
      - ``CTRL``
      - RW
@@ -883,6 +883,29 @@ Address bits 1:0 are ignored. The port answers OKAY except where stated.
      - job ring, entry ``e``, word ``w``
 
 Every other address in 0x0000 to 0xFFFF is unmapped.
+
+ID
+--
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 14 58
+
+   * - Field
+     - Bits
+     - Value
+     - Meaning
+   * - ``major``
+     - 7:0
+     - 0x01
+     - major version of the release
+   * - ``block``
+     - 31:8
+     - 0x4D534D
+     - block identifier, "MSM" in ASCII
+
+Release 1.0 reads 0x4D534D01. A minor release that keeps the register map
+keeps the value of ``major``.
 
 CTRL
 ----
@@ -999,7 +1022,7 @@ MAP_META and MAP_CMD
    * - ``dim``
      - 13:5
      - 0
-     - ``D``, 0 to 256
+     - ``D``, 0 to 256 (a larger value is held but refuses a commit)
 
 .. list-table:: MAP_CMD
    :header-rows: 1
@@ -1029,7 +1052,9 @@ MAP_META and MAP_CMD
 Every ``MAP_CMD`` write starts a command unless it is refused. Only commits
 can be refused, and a read-back never is. The write response returns when the
 command has completed, so a later access sees its effect. ``busy`` can read 1
-only to a read issued while the write is in progress.
+only to a read issued while the write is in progress. ``table``, ``copy`` and
+``write`` read back the last command started, so a refused commit leaves them
+unchanged.
 
 JOB_STATUS
 ----------
@@ -1077,7 +1102,8 @@ that is set and cleared in the same cycle stays set.
 Error log
 ---------
 
-The error log is a queue of 32 entries. ``ERRLOG_HEAD0`` and ``ERRLOG_HEAD1``
+The error log is a queue of 32 entries. ``ERRLOG_COUNT`` holds the number of
+entries (0 to 32) in bits 5:0. ``ERRLOG_HEAD0`` and ``ERRLOG_HEAD1``
 show the oldest entry and read 0 when the log is empty. A write to
 ``ERRLOG_POP`` removes the oldest entry and has no effect on an empty log.
 
@@ -1102,8 +1128,8 @@ show the oldest entry and read 0 when the log is empty. A write to
      - job tag
 
 An entry that arrives while the log holds 32 entries is dropped and counts in
-``ERRLOG_OVERFLOW``. A pop in the same cycle does not make room for it.
-Entries of poisoned bags appear in output order. The order between entries
+``ERRLOG_OVERFLOW`` (32 bits, wrapping). A pop in the same cycle does not
+make room for it. Entries of poisoned bags appear in output order. The order between entries
 from different sources (aborted jobs, poisoned bags, output write errors) is
 free.
 
@@ -1170,7 +1196,8 @@ Every counter is 32 bits, read-only, reset to 0 and wrapping.
      - error-log entries generated, dropped ones included
 
 Row counts exclude rows with an address error. ``ECC_ADDR`` holds the tier
-line of the most recent read with a corrected word, and 0 until the first.
+line of the most recent read with a corrected word in bits 31:0, and 0 until
+the first. A read whose errors are all uncorrectable does not change it.
 
 Two registers follow the occupancy of the landing buffer. A line is in use
 from the cycle a fresh row is issued with it until the cycle its slot is
