@@ -1,4 +1,4 @@
-# one-line RTL mutants, each planted in its own copy of the tree under $(BUILD)/mut
+# one-line RTL mutants, each planted in its own copy of the tree under build/mut, whatever BUILD says
 MUTANTS       := $(PYTHON) scripts/mutants.py
 MUT_TIMEOUT   ?= 3600
 MUT_JOBS      ?= 1
