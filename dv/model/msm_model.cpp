@@ -241,9 +241,13 @@ JobResult ReferenceModel::run_job(const JobDesc& job_in, const ModelMemories& me
   auto read_error = [&](uint64_t address, uint64_t bytes) {
     return host_errors && host_errors->any(address, bytes);
   };
+  // element addresses are computed in 48 bits, so an array may wrap to line 0
   auto note_lines = [&](uint64_t address, uint64_t bytes) {
     if (bytes == 0) return;
-    for (uint64_t line = address / kLineBytes; line <= (address + bytes - 1) / kLineBytes; ++line) {
+    const uint64_t first = address / kLineBytes;
+    const uint64_t count = (address % kLineBytes + bytes + kLineBytes - 1) / kLineBytes;
+    for (uint64_t k = 0; k < count; ++k) {
+      const uint64_t line = (first + k) & (kAddressMask / kLineBytes);
       if (result.read_lines.empty() || result.read_lines.back() != line) result.read_lines.push_back(line);
     }
   };
@@ -262,11 +266,13 @@ JobResult ReferenceModel::run_job(const JobDesc& job_in, const ModelMemories& me
       std::vector<uint32_t> indices;
       std::vector<uint32_t> weights;
       const uint64_t offset_address = (table.offsets + uint64_t{sample} * 4) & kAddressMask;
-      note_lines(offset_address, 8);
+      const uint64_t end_address = (offset_address + 4) & kAddressMask;
+      note_lines(offset_address, 4);
+      note_lines(end_address, 4);
       {
         // lines of a well-formed bag may be read even when its offsets failed
         const uint32_t begin = memories.host->read32(offset_address);
-        const uint32_t end = memories.host->read32(offset_address + 4);
+        const uint32_t end = memories.host->read32(end_address);
         if (end >= begin && end - begin <= kMaxBag) {
           note_lines((table.indices + uint64_t{begin} * 4) & kAddressMask, uint64_t{end - begin} * 4);
           if (table.mode == PoolMode::kWeightedSum) {
@@ -277,11 +283,11 @@ JobResult ReferenceModel::run_job(const JobDesc& job_in, const ModelMemories& me
       // an offsets error reads none of the bag; an index or weight error
       // leaves out only the rows whose index or weight came in a failed beat
       bool fetch = false;
-      if (read_error(offset_address, 8)) {
+      if (read_error(offset_address, 4) || read_error(end_address, 4)) {
         cause |= kCauseCsrResp;
       } else {
         const uint32_t begin = memories.host->read32(offset_address);
-        const uint32_t end = memories.host->read32(offset_address + 4);
+        const uint32_t end = memories.host->read32(end_address);
         if (end < begin || end - begin > kMaxBag) {
           cause |= kCauseBagBad;
         } else {
