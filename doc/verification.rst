@@ -104,13 +104,15 @@ The top-level model is built at the reduced size (``NUM_BANKS`` 2,
 the instrumented full-size model takes too long to compile. Its C++ is split
 into small files and functions (``--output-split``,
 ``--output-split-cfuncs``) and compiled with four jobs. The reduced size has
-the same logic with fewer tier banks and a smaller landing buffer. Four runs
-(``sched_settings``, ``random_bf16_sum`` on seeds 3 and 4 and
-``random_bf16_one_copy`` on seed 4) need more tier lines than the reduced tier
-has and end with test construction errors, but their counts still go into
-the merge. The read engine's ID pool of 128 cannot run dry at the reduced
-size, since the landing buffer has only 64 slots, so the read engine port has
-a unit testbench at the full landing size.
+the same logic with fewer tier banks and a smaller landing buffer. Five runs
+(``sched_settings`` on seed 1, and ``random_bf16_sum`` and
+``random_bf16_one_copy`` on seeds 2 and 4) need more tier lines than the
+reduced tier has. Each stops placing rows with a test construction error
+(tier full), and the load writes beyond the tier that follow are refused, so
+the run fails, but its counts still go into the merge. The read engine's ID
+pool of 128 cannot run dry at the reduced size, since the landing buffer has
+only 64 slots, so the read engine port has a unit testbench at the full
+landing size.
 
 Every source line and decision arm under ``rtl/`` counts, folded over
 instances. A line is covered when a statement block on it ran. Verilator
@@ -123,10 +125,15 @@ sections inside ```ifndef SYNTHESIS`` and the entries of
 branches fall below 90%, when a cover property is not reached and is not
 listed as waiting on a named test, or when an exclusion no longer matches
 anything. It writes the uncovered lines and branches to
-``build/cov/uncovered.txt``.
+``build/cov/uncovered.txt``. The FP32 lane vectors are drawn with
+softfloatpy, so the Python packages that ``.ci/run`` installs into
+``build/venv`` must be on the path.
 
 Results
 -------
+
+The figures below are from ``make coverage COV_JOBS=2`` on the RTL of
+commit e293a90, 137 runs in all.
 
 .. list-table::
    :header-rows: 1
@@ -138,11 +145,11 @@ Results
      - Make target
    * - lines of ``rtl/``, top level at reduced size and unit testbenches
      - 90%
-     - 100.0% (3,056 of 3,056)
+     - 100.0% (3,095 of 3,095)
      - ``make coverage``
    * - branches of ``rtl/``, same runs
      - 90%
-     - 100.0% (1,238 of 1,238)
+     - 100.0% (1,245 of 1,245)
      - ``make coverage``
    * - cover properties reached
      - all
@@ -167,8 +174,8 @@ Exclusions
      - Constant functions evaluated at elaboration. Verilator folds them, so
        their counters never run.
    * - ``default`` arms of the state machines in ``msm_fe_job``,
-       ``msm_fe_offs``, ``msm_output`` (memory-mode assembly), ``msm_regs``
-       (register reads) and ``msm_sched_hist`` (walk)
+       ``msm_fe_offs``, ``msm_output`` (memory-mode assembly),
+       ``msm_regs_access`` (register reads) and ``msm_sched_hist`` (walk)
      - The state register is reset and only ever takes named states.
    * - ``msm_sched_hist``, saturation of the 18-bit prediction
      - The walk adds at most eight bags of each table inside a horizon of at
@@ -196,8 +203,8 @@ reached only by directed tests written for them:
      - ``cover_stop_intake``, which stops intake while a third job waits
        behind a stalled job and a queued one, and then at every cycle of a
        single job's intake
-   * - ``msm_regs``, a register read that waits for a job-ring write or a
-       status write of the same cycle
+   * - ``msm_regs_access``, a register read that waits for a job-ring
+       write or a status write of the same cycle
      - ``cover_register_overlap``, whose register port sends a read zero to
        three cycles after a write of the same register
 
