@@ -152,16 +152,16 @@ PNR_EQ_BUDGETS = echo "report_json: 'report.json'"; echo "log_file: 'eqcheck.log
 pnr_eq_need = { test -e $(1) || { echo "FAIL equivalence: $(1) is missing"; exit 1; }; }
 
 # the RTL of top $(2) from file list $(3) with reference options $(4) against
-# the netlist $(5), in folder $(1), with the synthesis stages $(6) as hints
+# the netlist $(5), in folder $(1), with the synthesis stages $(6) as hints (an argument of blanks is none)
 # where given; a top without a clock port has no clock in its job
 define eq_rtl_run
 rm -rf $(1)
 mkdir -p $(1)/in
-$(call pnr_eq_need,$(5))$(if $(6), && $(call pnr_eq_need,$(6)))
+$(call pnr_eq_need,$(5))$(if $(strip $(6)), && $(call pnr_eq_need,$(strip $(6))))
 set -o pipefail; $(GATESYN) ref --top $(2) $(addprefix --lib ,$(PNR_EQ_LIBS)) --ignore-assertions \
   --findings $(1)/in/findings.txt -o $(1)/in/ref.v $(4) -f $(3) 2>&1 | tee $(1)/ref.log
 cp $(5) $(1)/in/net.v
-$(if $(6),cp -r $(6) $(1)/in/stages)
+$(if $(strip $(6)),cp -r $(strip $(6)) $(1)/in/stages)
 { echo "input_paths:"; \
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
@@ -172,7 +172,7 @@ $(if $(6),cp -r $(6) $(1)/in/stages)
   echo "golden_x: dont_care"; \
   echo "coarse_cells: true"; \
   if grep -qw 'input i_clk' $(1)/in/net.v; then echo "clock: ['i_clk']"; fi; \
-  $(if $(6),echo "hints: ['in/stages']";) \
+  $(if $(strip $(6)),echo "hints: ['in/stages']";) \
   $(PNR_EQ_BUDGETS); } > $(1)/job.yaml
 $(call pnr_eq_run,$(1),synthesized netlist,RTL)
 endef
