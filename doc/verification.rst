@@ -353,6 +353,16 @@ checker bound into the unit testbench, so simulation checks them too.
      - abc bmc3
      - every landing property, without the helper invariants
      - bounded, 10 cycles from reset
+   * - ``landing.pool``, ``landing.quiet1`` to ``landing.quiet4``
+     - k-induction, then BMC, Bitwuzla
+     - every credit back within 24 quiet cycles, with the scheduler held to
+       8 lines, 2 slots and 2 readers (outside CI)
+     - unbounded, in four bounded phases
+   * - ``landing.reach``, ``landing.longest``
+     - cover, Bitwuzla
+     - credits still held in quiet cycle 23 of the last drain phase, and in
+       cycle 19 of a drain from reset (outside CI)
+     - reachability
    * - ``rde.cover``, ``merger.cover``, ``landing.cover``
      - cover
      - the wrappers reach full pools, full slots and waiters
@@ -425,11 +435,108 @@ proved on its own by ``landing.single``.
 
 The drain bound (every credit back within 604 cycles of quiet inputs) rests
 on a count of the work left that must fall by at least one in every quiet
-cycle. The induction step of that count (``landing.step``) did not finish in
-an 18-minute attempt, so ``landing.step`` and ``landing.drain`` are left out
-of ``make prove``, and the bound is checked only by ``landing.bmc``, which
-cannot reach it, and by simulation. They run alone with
-``make prove PROVE_TASKS="landing.step landing.drain"``.
+cycle. The inputs are quiet when no row is issued, the read engine and the
+reducer are always ready, and every port with an open burst offers a beat in
+every cycle. The induction step of that count (``landing.step``) did not
+finish in 20 minutes with Bitwuzla, nor in 15 minutes with Boolector, so
+``landing.step`` and ``landing.drain`` are left out of ``make prove`` and run
+alone with ``make prove PROVE_TASKS="landing.step landing.drain"``. With the
+full credit pool the bound is therefore checked only by ``landing.bmc``,
+which cannot reach it. The unit testbench holds the checker's quiet input
+low, so simulation does not check it either.
+
+With the scheduler held to a pool of 8 lines, 2 slots and 2 readers of
+credit, a bound of 24 cycles is proved on the same build by ``make
+prove-landing-drain``, outside CI. The unit cannot be built smaller, because
+its eight banks need 16 lines and its four-way merge directory needs eight
+slots for two sets, so the pool is narrowed instead. Rows are then at most
+8 lines long. The build differs from the full-pool one only in the
+scheduler's credit assumption and in the bound that the drain properties
+read, so every state reachable with this pool is reachable with the full
+one. The tasks therefore rest on all the invariants proved above except the
+work count of ``landing.bound``, and ``landing.pool`` proves by 1-induction
+that the credits held stay within the pool.
+
+Cycles are counted from the first quiet cycle (cycle 0). The drain is split
+at three points, each checked by the phase that ends there and again in
+every later cycle of the later phases:
+
+- from cycle 3 on, the issue stages and the request queue are empty and the
+  reader's head holds the oldest row left to read (``landing.quiet1``, cycles
+  0 to 3)
+- from cycle 11 on, every line has been delivered (``landing.quiet2``, cycles
+  3 to 11)
+- from cycle 12 on, every line is written (``landing.quiet3``, cycles 11 and
+  12)
+
+``landing.quiet4`` runs from cycle 12 to 24 and checks that the three counts
+read zero in cycle 24. The points follow from the pool. The last row
+accepted reaches the decision stage in cycle 1 and its read request is taken
+in cycle 2. The 8 lines lie in eight different banks, so no write queue
+refuses a beat, and at one beat a cycle they are delivered by cycle 11 and
+written by cycle 12. The two readers then read at most four beats each, in
+cycles 13 to 20, the last beat reaches the reducer in cycle 22, and its
+reader credit and the slot's free are registered in cycle 23.
+
+Each phase is a bounded run from every state that the proved invariants, the
+pool and the earlier phases allow in its first cycle. The invariants are
+assumed of that state only, and the pool in every cycle. Every state that a
+fill of any length reaches at the start of a phase is among those starts, so
+the four runs together cover every fill at this size and the whole drain.
+After cycle 24 the counts stay at zero, because nothing is issued while the
+inputs are quiet and no credit comes back that is not held (``p_credits``).
+
+``landing.reach`` starts where ``landing.quiet4`` starts. It reaches credits
+still held in cycle 23, so the bound cannot be lowered for those starts, and
+it runs on through cycle 24 with every assumption met, so the check in that
+cycle is not vacuous. ``landing.longest`` is a cover from reset that assumes
+no invariant. It reaches credits still held in quiet cycle 19, after one row
+of 8 lines issued in the last cycle before the inputs went quiet, so the
+bound lies at most four cycles above a drain that a real fill takes. That
+drain lasts past cycle 12, so the starts of ``landing.quiet1`` to
+``landing.quiet3`` can be met as well. The two covers keep their traces as
+witness files only, because a VCD of this model takes minutes to write.
+
+The times below are from one run of ``make prove-landing-drain`` at two jobs
+(7 min 9 s in all), while other jobs shared the machine. CPU time is that of
+the processes that each task starts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 20
+
+   * - Task
+     - Result
+     - Wall time
+     - CPU time
+   * - ``landing.pool``
+     - proved
+     - 54 s
+     - 35 s
+   * - ``landing.quiet1``
+     - passed, 4 steps
+     - 1 min 28 s
+     - 56 s
+   * - ``landing.quiet2``
+     - passed, 9 steps
+     - 5 min 30 s
+     - 3 min 29 s
+   * - ``landing.quiet3``
+     - passed, 2 steps
+     - 1 min 11 s
+     - 43 s
+   * - ``landing.quiet4``
+     - passed, 13 steps
+     - 2 min 25 s
+     - 1 min 40 s
+   * - ``landing.reach``
+     - both covers reached
+     - 2 min 0 s
+     - 1 min 31 s
+   * - ``landing.longest``
+     - reached
+     - 36 s
+     - 27 s
 
 Every index reduced once per bag
 --------------------------------
@@ -451,6 +558,13 @@ readers. ``prove-rde``, ``prove-merger`` and ``prove-landing`` run one unit's
 proofs, and ``prove-rde-fault``, ``prove-merger-fault`` and
 ``prove-landing-fault`` plant the fault and show the failing trace of the
 bounded task.
+
+The drain phases at the reduced pool have a fault of their own, which is not
+a row of the mutant table. ``make prove-landing-drain-fault`` plants it in a
+copy of ``rtl`` and ``dv/formal``: a row whose last beat leaves poisoned keeps
+its reader credit (``&& !o_rb.err.row_resp`` added to ``o_reader_credit``).
+``landing.quiet4`` fails on it in cycle 24 with one reader credit still held
+(3 min 35 s wall time, 3 min 43 s CPU time).
 
 Copies of the synthesized netlist carry planted faults as well. Two sit on
 datapath registers and must fail the directed test on the netlist. Three

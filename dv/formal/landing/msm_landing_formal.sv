@@ -1,7 +1,12 @@
 module msm_landing_formal
   import msm_pkg::*;
 #(
-    parameter int LANDING_BYTES = 2048
+    parameter int LANDING_BYTES = 2048,
+    parameter int POOL_LINES = LANDING_BYTES / LINE_BYTES,
+    parameter int POOL_SLOTS = POOL_LINES / 4,
+    parameter int POOL_DRAIN = 0,
+    parameter bit FROM_QUIET = 1'b0,
+    parameter int START_QUIET = 0
 ) (
     input logic                   i_clk,
     input logic                   i_rst_n,
@@ -29,12 +34,19 @@ module msm_landing_formal
   localparam int WQ_DEPTH = 4;
   localparam int OUT_DEPTH = 3;
 
-  // drain bound: the largest weighted work, as counted below
+  // Drain bound: the largest weighted work, as counted below. A scheduler held to a
+  // smaller credit pool (POOL_LINES, POOL_SLOTS) comes with its own bound, POOL_DRAIN.
   localparam int ROW_WORK_MAX = 6 + 4 * ROW_BEATS_MAX + 2 * MAX_ROW_LINES;
   localparam int READ_WORK_MAX = 4 * ROW_BEATS_MAX;
-  localparam int DRAIN_BOUND = 2 * ROW_WORK_MAX + 1 + RD_DEPTH + 2 * SLOTS + 3 * LINES
-                             + SLOTS * (2 + READ_WORK_MAX) + 1 + READ_WORK_MAX + READ_WORK_MAX
-                             + 3 + 2 * OUT_DEPTH + 1;
+  localparam int WORK_BOUND = 2 * ROW_WORK_MAX + 1 + RD_DEPTH + 2 * SLOTS + 3 * LINES
+                            + SLOTS * (2 + READ_WORK_MAX) + 1 + READ_WORK_MAX + READ_WORK_MAX
+                            + 3 + 2 * OUT_DEPTH + 1;
+  localparam int DRAIN_BOUND = POOL_DRAIN != 0 ? POOL_DRAIN : WORK_BOUND;
+
+  // drain phases at a reduced pool, in quiet cycles
+  localparam int PHASE_REQUEST = 3;
+  localparam int PHASE_BEATS = PHASE_REQUEST + POOL_LINES;
+  localparam int PHASE_WRITTEN = PHASE_BEATS + 1;
 
   logic                   iss_ready;
   logic                   rd_valid;
@@ -146,11 +158,16 @@ module msm_landing_formal
       .i_quiet      (quiet_r)
   );
 
-  // reset in the first cycle only
+  // Reset in the first cycle only. With FROM_QUIET the run starts instead in a quiet
+  // cycle (START_QUIET), from any state that the held assumptions of the second cycle
+  // and the drain phases already passed allow.
   logic init_r = 1'b1;
+  logic second_r = 1'b0;
+  logic ok_quiet_phase;
 
   always_ff @(posedge i_clk) begin
-    init_r <= 1'b0;
+    init_r   <= 1'b0;
+    second_r <= init_r;
   end
 
   // The write queues report room from the second cycle after reset on, and the inputs
@@ -166,14 +183,17 @@ module msm_landing_formal
   end
 
   always_comb begin
-    if (init_r) begin
+    if (init_r && FROM_QUIET) begin
+      e_start :
+      assume (i_rst_n && quiet_r && 32'(u_check.quiet_r) == START_QUIET && ok_quiet_phase);
+    end else if (init_r) begin
       e_reset : assume (!i_rst_n);
     end else begin
       e_run : assume (i_rst_n);
     end
   end
 
-  // scheduler: issues against the credits the unit holds, one sequence tag per row
+  // scheduler: issues against the credits of its pool, one sequence tag per row
   logic [TAG_W-1:0] iss_tag_r;
   logic             iss_held_r;
   iss_t             iss_held_data_r;
@@ -192,9 +212,9 @@ module msm_landing_formal
     if (i_rst_n && i_iss_valid) begin
       e_iss_lines : assume (i_iss.lines != '0 && i_iss.lines <= ROW_LINES_W'(MAX_ROW_LINES));
       e_iss_credit :
-      assume ((RING_W + 2)'(i_iss.lines) + u_check.lines_out_r <= (RING_W + 2)'(LINES)
-              && u_check.slots_out_r < (RING_W + 2)'(SLOTS)
-              && u_check.readers_out_r < (RING_W + 2)'(SLOTS));
+      assume ((RING_W + 2)'(i_iss.lines) + u_check.lines_out_r <= (RING_W + 2)'(POOL_LINES)
+              && u_check.slots_out_r < (RING_W + 2)'(POOL_SLOTS)
+              && u_check.readers_out_r < (RING_W + 2)'(POOL_SLOTS));
       e_iss_tag : assume (i_iss.meta.ord[TAG_W-1:0] == iss_tag_r);
     end
     if (i_rst_n && iss_held_r) begin
@@ -1050,12 +1070,33 @@ module msm_landing_formal
             && u_check.readers_out_r == '0);
   end
 
+  // Reduced pool: the credits held stay within the pool. Once quiet, the drain passes
+  // three points in turn: the rows have left the issue stages and their requests have
+  // gone to the read engine, every line has been delivered, and every line is written.
+  logic ok_credit_pool;
+  logic ok_quiet_request;
+  logic ok_quiet_beats;
+  logic ok_quiet_written;
+
+  always_comb begin
+    ok_credit_pool = u_check.lines_out_r <= (RING_W + 2)'(POOL_LINES)
+        && u_check.slots_out_r <= (RING_W + 2)'(POOL_SLOTS)
+        && u_check.readers_out_r <= (RING_W + 2)'(POOL_SLOTS);
+    ok_quiet_request = 32'(u_check.quiet_r) < PHASE_REQUEST
+        || (!u_dut.u_issue.s1_valid_r && !u_dut.u_issue.s2_valid_r && rdq_count == '0
+            && (queue_count == '0 || u_dut.u_read.head_valid_r));
+    ok_quiet_beats = 32'(u_check.quiet_r) < PHASE_BEATS || rde_pending_r == '0;
+    ok_quiet_written = 32'(u_check.quiet_r) < PHASE_WRITTEN || u_dut.write_idle;
+    ok_quiet_phase = ok_quiet_request && ok_quiet_beats && ok_quiet_written;
+  end
+
   // Each property is proved assuming the properties it rests on held in all earlier
   // cycles, which is sound by induction over time: the first cycle in which any of them
   // fails would contradict its own proof. A task drops the assumptions it does not need.
   // Some tasks also assume helpers of the same cycle. Those helpers are ranked below the
   // property in landing.sby and never rest on it in the same cycle, so the argument
-  // still holds for the lowest-ranked property that fails first.
+  // still holds for the lowest-ranked property that fails first. A run from a quiet
+  // cycle assumes them of its start state only, since the drain checks rest on no more.
   localparam int HELD = 37;
 
   logic [HELD-1:0] held_ok;
@@ -1106,7 +1147,7 @@ module msm_landing_formal
   end
 
   always_comb begin
-    if (!init_r) begin
+    if (!init_r && (!FROM_QUIET || second_r)) begin
       held_alloc_slot : assume (held_r[36]);
       held_alloc_lines : assume (held_r[35]);
       held_free : assume (held_r[34]);
@@ -1195,6 +1236,15 @@ module msm_landing_formal
       h_drain_bound : assert (ok_drain_bound);
       h_drain_step : assert (ok_drain_step);
       h_drain_done : assert (ok_drain_done);
+      h_credit_pool : assert (ok_credit_pool);
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n && quiet_r) begin
+      h_quiet_request : assert (ok_quiet_request);
+      h_quiet_beats : assert (ok_quiet_beats);
+      h_quiet_written : assert (ok_quiet_written);
     end
   end
 
@@ -1228,5 +1278,11 @@ module msm_landing_formal
   c_quiet_busy :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     u_check.quiet_r == 10'd4 && u_check.readers_out_r != '0);
+  c_drain_late :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    u_check.quiet_r == 10'(DRAIN_BOUND - 1)
+    && (u_check.lines_out_r != '0 || u_check.slots_out_r != '0 || u_check.readers_out_r != '0));
+  c_drain_end :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) u_check.quiet_r == 10'(DRAIN_BOUND));
 
 endmodule

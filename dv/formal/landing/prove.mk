@@ -11,6 +11,11 @@ PROVE_TASKS += $(addprefix landing.,$(LANDING_TASKS))
 # Boolector, so landing.step and landing.drain are left out here and run alone, with
 # make prove PROVE_TASKS="landing.step landing.drain".
 
+# The drain bound with the scheduler held to 8 lines, 2 slots and 2 readers, in phases,
+# and its two covers. Together the tasks take about 7 minutes at two jobs and 9 minutes
+# of CPU time, so they stay out of CI.
+LANDING_DRAIN_TASKS := pool quiet1 quiet2 quiet3 quiet4 reach longest
+
 # A planted fault in a copy of the tree must make a landing proof fail: the oldest slot
 # is freed without waiting for its readers.
 LANDING_FAULT_FILE  := rtl/msm_landing_slots.sv
@@ -22,11 +27,15 @@ LANDING_FAULT_TREE  := $(abspath $(PROVE_BUILD))/fault/tree
 PROVE_LANDING_SOURCES := $(wildcard rtl/msm_landing*.sv) rtl/common/msm_fifo.sv rtl/common/msm_ram_sp.sv \
                          rtl/common/msm_ram_1r1w.sv $(wildcard $(PROVE_DIR)/landing/*)
 
-.PHONY: prove-landing prove-landing-fault
+.PHONY: prove-landing prove-landing-drain prove-landing-fault prove-landing-drain-fault
 
 prove-landing: $(PROVE_LANDING_SOURCES)
 	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) prove \
 	  PROVE_TASKS="$(addprefix landing.,$(LANDING_TASKS))"
+
+prove-landing-drain: $(PROVE_LANDING_SOURCES)
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) prove \
+	  PROVE_TASKS="$(addprefix landing.,$(LANDING_DRAIN_TASKS))"
 
 prove-landing-fault:
 	rm -rf $(LANDING_FAULT_TREE) && mkdir -p $(LANDING_FAULT_TREE)
@@ -45,3 +54,10 @@ prove-landing-fault:
 	   fi; \
 	 done; \
 	 echo "FAIL prove-landing-fault: no task failed on a property"; exit 1
+
+# A planted fault must make the last drain phase fail: a row read out poisoned keeps its
+# reader credit.
+prove-landing-drain-fault:
+	$(PROVE_DIR)/plant_fault.sh $(PROVE_ABS)/fault/landing-drain landing quiet4 rtl/msm_landing_read.sv \
+	  'assign o_reader_credit = o_rb_valid && i_rb_ready && o_rb.beat_last;' \
+	  'assign o_reader_credit = o_rb_valid && i_rb_ready && o_rb.beat_last && !o_rb.err.row_resp;'
