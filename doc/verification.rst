@@ -632,37 +632,39 @@ the time-out, fails the run and never counts as killed.
 ``m22``, ``m36`` and ``m57`` left the table because their lines are gone. ``m04``,
 ``m12``, ``m13``, ``m14``, ``m26`` and ``m58`` are proved equivalent by
 ``make mutants-eqy`` and stay out of CI, because the proofs of ``m13`` and
-``m26`` take about 15 and 27 minutes:
+``m26`` take 13 and 26 minutes. The whole target took 30 minutes at two jobs
+on the final RTL, with every other core busy, and each time below is from
+that run:
 
 - ``m04`` changes the sign bit of a sequence compare in the front end's
   dispatch to the bit below it. The two differ only when a bag's rows lag by
   16,384 or more, and the result queue (8 bags) and the specification's
   bag length (1,024 rows) keep the gap between -8 and 8,206. The proof
   (``dv/mutants/eqy/m04.sby``, a SymbiYosys induction on the planted copy,
-  15 s) shows the planted compare equal to the design's in every reachable
+  12 s) shows the planted compare equal to the design's in every reachable
   state, under the bag framing and the bag length limit. It names the
   dispatch's sequence width (16) and queue depth (8), and needs revising if
   they change.
 - ``m12`` changes the reset value of the register port's read data, seen only
-  while ``rvalid`` is low. Its proof (``m12.eqy``, about 130 s) compares the
+  while ``rvalid`` is low. Its proof (``m12.eqy``, 100 s) compares the
   read data while ``rvalid`` is high.
 - ``m14`` lets the landing buffer's bypass merge candidate, the slot
   allocated on the cycle before, take a row at eight waiters instead of
   stopping at seven. The allocation cleared the slot's waiter count, so the
   candidate's count is zero whenever it is used. The proof
   (``dv/mutants/eqy/m14.sby``, a SymbiYosys induction on the planted copy,
-  20 s) reads the issue stage and the slot table with every other input
+  17 s) reads the issue stage and the slot table with every other input
   free and shows the planted merge decision equal to the design's in every
   reachable state, at both build sizes.
 - ``m26`` sets the id, last and response fields of the on-chip tier's
   high row slot read tag to ones instead of zeros. Only the maintenance
   slot's tag carries those fields to the load port, so the high slot's
-  copies are read by nothing. Its proof (``m26.eqy``, about 27 minutes)
+  copies are read by nothing. Its proof (``m26.eqy``, 26 minutes)
   leaves the tag itself unmatched, so that it is compared only through
   what reads it, and keeps every signal's bits in one partition.
 - ``m58`` narrows the cast of the read engine's latency probe count to
   ``LAT_W`` bits. The count has no bit above them, so both copies elaborate
-  to the same logic. Its proof (``m58.eqy``, about 3 minutes) keeps every
+  to the same logic. Its proof (``m58.eqy``, 107 s) keeps every
   signal's bits in one partition.
 
 ``m51`` and ``m59`` are waived with the reasons in
