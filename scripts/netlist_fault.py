@@ -58,6 +58,7 @@ class Netlist:
         self.instances = []
         self.driver = {}
         self.loads = {}
+        self.load_cells = {}
         unknown = set()
         for match in INSTANCE.finditer(self.text):
             cell, name = match.group(1), match.group(2).strip()
@@ -77,6 +78,7 @@ class Netlist:
                         self.driver[net] = index
                     else:
                         self.loads[net] = self.loads.get(net, 0) + 1
+                        self.load_cells.setdefault(net, []).append(index)
         if unknown:
             raise FaultError(f"cells without a model: {' '.join(sorted(unknown)[:10])}")
         if not self.instances:
@@ -126,6 +128,27 @@ class Netlist:
                 if pin not in outputs:
                     queue.append((source, depth + 1, private))
         return order
+
+    def registers_fed(self, index):
+        """Registers that a combinational cell reaches through combinational cells."""
+        found = set()
+        seen = {index}
+        queue = deque([index])
+        while queue:
+            current = queue.popleft()
+            outputs = self.cells[self.instances[current][0]][0]
+            for pin, net, _, _ in self.pins(current):
+                if pin not in outputs:
+                    continue
+                for load in self.load_cells.get(net, ()):
+                    if load in seen:
+                        continue
+                    seen.add(load)
+                    if self.sequential(load):
+                        found.add(load)
+                    else:
+                        queue.append(load)
+        return found
 
     def reset_level(self, net, reset, memo, depth=0):
         """Inactive level of a net of the reset tree, or None for any other net."""
@@ -189,26 +212,37 @@ def plant_complement(netlist, pattern):
 
 
 def plant_reset(netlist, pattern, reset):
+    """Ties inactive the reset inputs of the nearest gate on the register's reset path.
+
+    A gate that feeds only this register is taken first. Where synthesis shares
+    the register's reset gating with others (bits of one control register, say),
+    the nearest shared gate is taken, and the description names how many other
+    registers lose their reset with it.
+    """
     memo = {}
     for register in netlist.registers(pattern):
-        for index, depth, private in netlist.cone(netlist.data_input(register)):
-            cell, name, start, end = netlist.instances[index]
-            outputs = netlist.cells[cell][0]
-            if not private:
-                continue
-            tied = []
-            text = netlist.text[start:end]
-            for pin, net, pin_start, pin_end in reversed(netlist.pins(index)):
-                level = None if pin in outputs else netlist.reset_level(net, reset, memo)
-                if level is not None:
-                    text = text[:pin_start - start] + f".{pin}(1'b{level})" + text[pin_end - start:]
-                    tied.append(f"{pin} on {net} to {level}")
-            if tied:
-                register_name = netlist.instances[register][1]
-                description = (f"reset pins of cell {name} ({cell}) tied inactive ({', '.join(reversed(tied))}), "
-                               f"{depth} levels before register {register_name}")
-                return (start, end, text), description
-    raise FaultError(f"no gate on the reset tree feeds only a register matching {pattern}")
+        cone = netlist.cone(netlist.data_input(register))
+        for want_private in (True, False):
+            for index, depth, private in cone:
+                cell, name, start, end = netlist.instances[index]
+                outputs = netlist.cells[cell][0]
+                if private != want_private:
+                    continue
+                tied = []
+                text = netlist.text[start:end]
+                for pin, net, pin_start, pin_end in reversed(netlist.pins(index)):
+                    level = None if pin in outputs else netlist.reset_level(net, reset, memo)
+                    if level is not None:
+                        text = text[:pin_start - start] + f".{pin}(1'b{level})" + text[pin_end - start:]
+                        tied.append(f"{pin} on {net} to {level}")
+                if tied:
+                    register_name = netlist.instances[register][1]
+                    shared = "" if private else \
+                        f", shared with {len(netlist.registers_fed(index)) - 1} other registers"
+                    description = (f"reset pins of cell {name} ({cell}) tied inactive ({', '.join(reversed(tied))}), "
+                                   f"{depth} levels before register {register_name}{shared}")
+                    return (start, end, text), description
+    raise FaultError(f"no gate on the reset tree feeds a register matching {pattern}")
 
 
 def read_faults(path):
