@@ -82,19 +82,28 @@ test-sim-all: $(POPPY_TB)
 	   grep -h -E "^(PASS|FAIL) " $(POPPY_DIR)/all/{}.log'
 	$(DV_DIR)/tb/summary.sh $(POPPY_DIR)/all $(DV_DIR)/tests/known_failures.txt
 
-# the same tests one after another, SIM_FIRST first and the performance runs
-# last, stopping at the first failure not listed as known: the mutant runner's
-# check, where one failing test is a kill and the rest need not run
+# the same tests in turn, DV_JOBS at a time, SIM_FIRST first and the
+# performance runs last, stopping after the first group with a failure not
+# listed as known: the mutant runner's check, where one failing test is a
+# kill and the rest need not run
 SIM_FIRST ?=
 
 test-sim-kill: $(POPPY_TB)
 	mkdir -p $(POPPY_DIR)/kill
 	rm -f $(POPPY_DIR)/kill/*.log
-	for test in $(SIM_FIRST) $$($(POPPY_TB) --list | grep -v '^perf_' | grep -vx '$(SIM_FIRST)') \
-	            $$($(POPPY_TB) --list | grep '^perf_' | grep -vx '$(SIM_FIRST)'); do \
-	  $(POPPY_TB) +test=$$test +seed=1 +verilator+rand+reset+2 > $(POPPY_DIR)/kill/$$test.log 2>&1; \
-	  $(DV_DIR)/tb/summary.sh $(POPPY_DIR)/kill $(DV_DIR)/tests/known_failures.txt > $(POPPY_DIR)/kill/summary.txt || \
-	    { cat $(POPPY_DIR)/kill/summary.txt; echo "first failing test: $$test"; exit 1; }; \
+	set -- $(SIM_FIRST) $$($(POPPY_TB) --list | grep -v '^perf_' | grep -vx '$(SIM_FIRST)') \
+	       $$($(POPPY_TB) --list | grep '^perf_' | grep -vx '$(SIM_FIRST)'); \
+	while [ $$# -gt 0 ]; do \
+	  group=; count=0; \
+	  while [ $$# -gt 0 ] && [ $$count -lt $(DV_JOBS) ]; do group="$$group $$1"; count=$$((count + 1)); shift; done; \
+	  printf '%s\n' $$group | xargs -P $(DV_JOBS) -I{} sh -c \
+	    '$(POPPY_TB) +test={} +seed=1 +verilator+rand+reset+2 > $(POPPY_DIR)/kill/{}.log 2>&1; true'; \
+	  if ! $(DV_DIR)/tb/summary.sh $(POPPY_DIR)/kill $(DV_DIR)/tests/known_failures.txt > $(POPPY_DIR)/kill/summary.txt; then \
+	    cat $(POPPY_DIR)/kill/summary.txt; \
+	    for test in $$group; do \
+	      if grep -qx -e "unexpected failure: $$test" -e "no result: $$test" $(POPPY_DIR)/kill/summary.txt; then \
+	        echo "first failing test: $$test"; break; fi; \
+	    done; exit 1; fi; \
 	done; cat $(POPPY_DIR)/kill/summary.txt
 
 # Layout at the reduced size (2 tier banks, 16 KB landing buffer), unit by
