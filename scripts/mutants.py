@@ -556,9 +556,16 @@ def run(args):
         if result != "survived":
             sys.exit(f"mutants: unmutated {target} does not pass ({result}, {detail})")
 
-    # one job in each copy, so that the copies together keep to the jobs given
+    # One job in each copy, so that the copies together keep to the jobs given. A waived
+    # row survives and so runs every test, the longest of all rows: it starts first, with
+    # a quarter of the jobs, so that it does not run on alone once the others are done.
+    waived_jobs = max(1, args.jobs // 4)
+    order = sorted(range(len(chosen)), key=lambda index: chosen[index]["id"] not in waivers)
     with ThreadPoolExecutor(args.jobs) as pool:
-        results = list(pool.map(lambda row: run_mutant(row, BUILD / row["id"], args.timeout, 1), chosen))
+        ran = pool.map(lambda index: run_mutant(chosen[index], BUILD / chosen[index]["id"], args.timeout,
+                                                waived_jobs if chosen[index]["id"] in waivers else 1), order)
+        by_index = dict(zip(order, ran))
+    results = [by_index[index] for index in range(len(chosen))]
 
     # a survivor with an equivalence proof counts once the proof passes
     for index, (row, (result, detail, killer)) in enumerate(zip(chosen, results)):
