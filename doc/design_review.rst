@@ -331,9 +331,11 @@ Invariants
 The requirements rest the design on four invariants. Bags leaving in
 admission order and no AXI ID reused while outstanding are proved at small
 sizes by ``make prove`` (merger and read engine ID pool). No slot read before
-its last beat lands or freed while a waiter remains is proved for slot
-freeing and checked to 10 cycles from reset for landing, and simulated by the
-landing buffer's own testbench with the same checker. Every index reduced
+its last beat lands or freed while a waiter remains is proved unbounded for
+the landing buffer at 32 lines and 8 slots by ``make prove``, and simulated
+by the landing buffer's own testbench with the same checker. That every
+credit comes back once the inputs go quiet is proved only with the scheduler
+held to 8 lines, 2 slots and 2 readers (``make prove-landing-drain``). Every index reduced
 exactly once per bag is proved only in the part that lies in the merger (the
 partials counted per bag equal the paths with rows, each partial beat written
 once and added at most once). The rest, the front end's per-tier row counts
