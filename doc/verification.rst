@@ -590,7 +590,7 @@ the units the first set left thin. A row of the top-level tests runs them in
 the event-driven simulator, the test that killed it last time first, and
 stops at its first failing test, which the table records. A waived row
 survives and so runs every test. It starts before the other rows and runs
-its tests a quarter of the jobs at a time, so that it does not run on alone
+its tests half the jobs at a time, so that it does not run on alone
 at the end. A survivor needs a killing test, an equivalence proof
 (``dv/mutants/eqy``, run by ``make mutants-eqy``) or a waiver with its reason
 (``dv/mutants/waivers.tsv``, two at most).

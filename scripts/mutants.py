@@ -558,8 +558,8 @@ def run(args):
 
     # One job in each copy, so that the copies together keep to the jobs given. A waived
     # row survives and so runs every test, the longest of all rows: it starts first, with
-    # a quarter of the jobs, so that it does not run on alone once the others are done.
-    waived_jobs = max(1, args.jobs // 4)
+    # half the jobs, so that it does not run on alone once the others are done.
+    waived_jobs = max(1, args.jobs // 2)
     order = sorted(range(len(chosen)), key=lambda index: chosen[index]["id"] not in waivers)
     with ThreadPoolExecutor(args.jobs) as pool:
         ran = pool.map(lambda index: run_mutant(chosen[index], BUILD / chosen[index]["id"], args.timeout,
