@@ -52,6 +52,29 @@ verification plan and its results `doc/verification.rst`. The register header
 for software is `sw/msm_regs.h`, generated from `sw/msm_regs.json` by
 `sw/gen_regs.py`.
 
+## Release 1.0
+
+This commit is release 1.0 of Misima-EGR, and `ID` reads 0x4D534D01 (block
+identifier and major version 1). Every feature above is built and tested at
+the top level against the reference model, and none is tied off. Each check
+below ran on the final RTL, and its figures are in Measured results.
+
+| check | target | result | make target |
+| --- | --- | --- | --- |
+| lint, elaboration, unit and top-level tests, proofs, CI mutants | pass from a clean clone, aim 30 minutes on 8 cores | passed in 30 minutes 12 seconds, 52 of 52 CI mutants killed or waived | `make ci` (`.ci/run`) |
+| performance at 400-cycle latency, seeds 1 to 3 | bus >= 85%, >= 0.9 rows per cycle, wait <= 10% | bus 95.1% at worst, 0.928 rows per cycle, wait 4.5% at worst | `make perf` |
+| line and branch coverage of `rtl/`, cover properties | 90%, all | 100.0% and 100.0%, 23 of 23 | `make coverage` |
+| proofs of the equivalent mutants | every row | 6 of 6 proved | `make mutants-eqy` |
+| full-size synthesis at 450 MHz, slow corner | no negative slack | +67 ps by the layout estimate, 1.19 mm² | `make synth` |
+| unit-by-unit layout at the reduced size | routed, no violation, slack met at WC and BC, equal to the RTL | all 11 units, worst setup +37 ps (WC), worst hold +0.3 ps (BC) | `make pnr` |
+
+What the release leaves open is in Known issues. In short, no whole block is
+routed (the units are laid out alone at the reduced size, without the wires
+between them), the flat netlist of the whole block is not proved equal to
+its RTL, the landing buffer's drain bound is proved only with a reduced
+credit pool, and the BC library gives no XOR2 and XNOR2 arcs, so those are
+not timed for hold.
+
 ## Layout
 
 | folder | contents |
@@ -74,7 +97,7 @@ make prove       # SymbiYosys proofs of the landing buffer, ID pool and merger
 make perf        # the performance runs of the requirements on three seeds
 make coverage    # line and branch coverage of rtl/ and the cover properties
 make synth       # full-size synthesis and timing at 450 MHz
-make pnr         # layout of the reduced build, equivalence check and netlist simulation
+make pnr         # layout of every unit at the reduced size, its equivalence, and netlist simulation
 make ci          # lint, elab, test, prove and mutants: the test command of CI
 ```
 
@@ -93,15 +116,18 @@ coverage (`make coverage`), the proofs of mutants m04, m12, m13, m14, m26 and m5
 planted proof faults p01 to p04 (`make prove-rde-fault`,
 `make prove-merger-fault`, `make prove-landing-fault`), the landing buffer's
 drain-bound tasks, whose induction does not finish
-(`make prove PROVE_TASKS="landing.step landing.drain"`), synthesis and layout.
+(`make prove PROVE_TASKS="landing.step landing.drain"`), the drain bound at a
+reduced credit pool and its planted fault (`make prove-landing-drain`,
+`make prove-landing-drain-fault`), synthesis and layout.
 Mutants m51 and m59 have no target that kills them; they run in CI as
 waived rows (see the known issues). `make soak` runs the random tests on many seeds with
 drawn memory, sink and register settings at both sizes (see `dv/README.rst`).
-A clean `.ci/run` from a fresh clone of the final code took 23 minutes on
-the 8-core machine with one job per core (a reduced-size test run shared
-the machine for its first minutes); the proofs took 13 of them (the longest task, `landing.queue`, about
-10), and the 53 mutants marked for CI were all killed or waived. The run
-left at least 15 GB of the machine's 23 GB free.
+A clean `.ci/run` from a fresh clone of the final code, with an empty HOME
+and nothing else running, passed in 30 minutes 12 seconds on the 8-core
+machine with one job per core. The tests took the first 18 minutes, of which
+11 went into the full-size testbench build while the proofs and the other
+builds shared the cores. The proofs ran beside them, and the 52 mutants
+marked for CI then took 12 minutes, all killed or waived.
 
 ## Measured results
 
@@ -117,39 +143,36 @@ replaces the prediction with the whole credit window.
 
 | figure | target | default | full credit |
 | --- | --- | --- | --- |
-| read-data bus valid, all rows off-chip, port 0 / port 1 | >= 85% | 95.1% / 95.2% | 95.9% / 95.4% |
-| rows reduced per cycle, 50/50 mix, output never stalled | >= 0.9 | 0.922 | 0.923 |
-| off-chip reducer waiting on an unlanded row, all off-chip | <= 10% | 4.3% | 3.9% |
-| off-chip reducer waiting on an unlanded row, 50/50 mix | <= 10% | 2.1% | 1.2% |
-| landing lines in use, all off-chip, mean / peak (no target) | | 977 / 1,000 | 1,007 / 1,020 |
-| landing lines in use, 50/50 mix, mean / peak (no target) | | 939 / 1,000 | 1,012 / 1,020 |
+| read-data bus valid, all rows off-chip, port 0 / port 1 | >= 85% | 95.4% / 95.1% | 95.8% / 95.4% |
+| rows reduced per cycle, 50/50 mix, output never stalled | >= 0.9 | 0.928 | 0.928 |
+| off-chip reducer waiting on an unlanded row, all off-chip | <= 10% | 4.5% | 3.9% |
+| off-chip reducer waiting on an unlanded row, 50/50 mix | <= 10% | 2.0% | 0.5% |
+| landing lines in use, all off-chip, mean / peak (no target) | | 975 / 1,000 | 1,011 / 1,020 |
+| landing lines in use, 50/50 mix, mean / peak (no target) | | 965 / 1,000 | 1,012 / 1,020 |
 
 Verification:
 
 | figure | target | result | make target |
 | --- | --- | --- | --- |
 | pooled outputs bit-exact against the model | all | every vector of every test | `make test` |
-| lines of `rtl/` covered | 90% | 100.0% (3,056 of 3,056), reduced-size top build | `make coverage` |
-| branches of `rtl/` covered | 90% | 100.0% (1,238 of 1,238), reduced-size top build | `make coverage` |
+| lines of `rtl/` covered | 90% | 100.0% (3,095 of 3,095), reduced-size top build | `make coverage` |
+| branches of `rtl/` covered | 90% | 100.0% (1,245 of 1,245), reduced-size top build | `make coverage` |
 | cover properties reached | all | 23 of 23 | `make coverage` |
 | properties proved unbounded | all listed | ID pool and merger in full; every landing property but the drain bound (see known issues) | `make prove` |
 | planted test bugs killed, proved equivalent or waived | every row | 50 of 58 drawn rows killed, 6 proved equivalent, 2 waived, 0 open (m57 left the table with its line); 4 of 4 planted proof faults caught | `make mutants`, `make mutants-eqy` |
 
 Synthesis at the ASAP7 slow corner, 2,222 ps (450 MHz), full size
-(`make synth`):
+(`make synth`, 8 minutes on two threads, 4.2 GB peak):
 
 | figure | value |
 | --- | --- |
-| cells | 1,551,180 (240,071 registers) |
-| area, macros included | 1.18 mm² |
-| worst setup slack, layout estimate | +30 ps, on-chip reducer's INT8 format register into the bias register |
-| worst setup slack, ideal clock and unbuffered nets | −376 ps, both reducers' accumulator RAM read enable (48 macro pins on one net) |
+| cells | 1,522,964 (240,241 registers) |
+| area, macros included | 1.19 mm² (652 macros, 0.999 mm²) |
+| worst setup slack, layout estimate | +67 ps, off-chip reducer's INT8 scale register into the bias register |
+| worst setup slack, ideal clock and unbuffered nets | −376 ps, on-chip reducer's accumulator RAM read enable (48 macro pins on one net) |
 
 The layout estimate is the top module's section of
-`build/synth/msm_top/estimate.rpt` (the `FLOW-040` line of the log). In this
-run the report also holds estimates of kept modules against budgets of their
-own ports, and the summary's first line picked one of those (+2 ps, a port
-of the combine stage); the summary now reads the top's section only.
+`build/synth/msm_top/estimate.rpt` (the `FLOW-040` line of the log).
 
 Worst setup slack of each unit under an ideal clock with unbuffered nets
 (`build/synth/msm_top/units.rpt` of the same run):
@@ -157,103 +180,157 @@ Worst setup slack of each unit under an ideal clock with unbuffered nets
 | unit | slack | worst endpoint |
 | --- | --- | --- |
 | on-chip reducer | −376 ps | accumulator RAM read enable (fan-out) |
-| off-chip reducer | −376 ps | accumulator RAM read enable (fan-out) |
-| landing buffer | −195 ps | reader queue's fill count |
-| merger | −177 ps | release multiplier, second stage |
-| front end | −139 ps | row locate's stride product |
-| on-chip tier | −6 ps | reorder buffer's head pointer |
-| scheduler | +80 ps | history index RAM data |
-| output | +108 ps | bitmap line |
-| status | +144 ps | overflow flags |
-| placement | +289 ps | metadata stage |
-| read engine | +296 ps | beat count |
-| registers | +406 ps | ring producer pointer |
+| scheduler | −247 ps | queue RAM write data (write pointer with fan-outs of 18 and 118, then an adder) |
+| off-chip reducer | −245 ps | accumulator RAM read enable (fan-out) |
+| merger | −157 ps | release multiplier, second stage |
+| front end | −150 ps | row locate's stride product |
+| status | −58 ps | error log overflow flag (log count, a ripple of about 38 levels) |
+| landing buffer | −34 ps | waiter flags, from the line allocation (nets of 111 and 116 sinks) |
+| output | +128 ps | bitmap line |
+| on-chip tier | +247 ps | reorder buffer's head pointer |
+| placement | +268 ps | metadata stage |
+| read engine | +272 ps | beat count |
+| registers | +516 ps | ring RAM address |
 
-The previous synthesis, before the FP32 adder's aligner was ordered by the
-exponents and before the fixes to the reorder buffer's full flag, the
-dispatch pop and the FIFO counts, had the on-chip reducer at −393 ps (adder
-first stage), the on-chip tier at −339 ps and the front end at −277 ps. The
-adders' first stage is now off the list, and their second stage (add into
-the leading-zero count) is at −73 to −133 ps. The read enable and address
-of the accumulator RAMs are one net each into 48 macro pins, which layout
-buffers. The known issues list the paths that are logic depth and the paths
-under 5% of the period by the estimate.
+These figures leave out buffering, so they overstate the fan-out paths. The
+unit layouts below, which buffer and size every net, meet setup after
+routing at the reduced size.
 
-Layout of the reduced build (two tier banks and a 16 KB landing buffer, from
-the same RTL, config and constraints), ASAP7 at 450 MHz, WC for setup and BC
-for hold with a 15 ps repair margin (`make pnr`, figures by `make pnr-report
-PNR_STAGE=grt`):
+Layout (`make pnr`) is done unit by unit at the reduced size, two tier
+banks and a 16 KB landing buffer from the same RTL. The whole reduced block
+is 1.5 million cells. Its last global route, on an earlier RTL, took over
+an hour and left 13,431 tracks of overflow, so it was never routed in full. Each unit that
+`msm_top` instantiates is synthesized alone with the reduced-size
+parameters, laid out by the stock ASAP7 flow from `syn/pnr/unit.mk` (which
+includes `syn/pnr/config.mk`, and a unit's own file where it has one) and
+the one unit constraint file `syn/msm_unit.sdc`, and its routed netlist is
+proved equal to its RTL through its synthesized netlist. The reducer keeps
+its FP32 adders, multipliers and format unpack whole, each proved alone.
+`msm_top` holds only wiring.
 
-| figure | WC | BC |
-| --- | --- | --- |
-| worst setup slack after global route | +0.1 ps | +301 ps |
-| worst hold slack after global route | +34 ps | +13 ps |
-| port hold at BC against the clock tree as built | | inputs −64 ps, outputs +223 ps |
-| clock tree insertion delay, skew | 907 to 938 ps, 31 ps (after the tree is built) | 564 to 691 ps at the registers |
-| stage reached | global route, 13,431 tracks over capacity on 10,626 gcell edges, 4 of them with more wires than free tracks | |
-| core area, utilization | 1,034,692 µm², 47.0% | |
-| macros, cells (taps and fill left out) | 403, 1,731,916 | |
-| router violations | not measured, detailed route not run | |
-| equivalence, netlist after global route against the synthesized one | equivalent, registers paired, in 61 s and 4.6 GB (a first run ran out of the default 5 GB budget, and the rerun had `PNR_EQ_RSS=10`) | |
-| equivalence, synthesized netlist against RTL | not run on this netlist, see the known issues | |
-| simulation of the synthesized netlist of the current RTL from X (`make pnr-gatesim`) | control outputs known through an 8-cycle and a one-cycle reset, `bf16_single_table` passes | |
-| planted netlist faults caught (`make pnr-gatesim-fault`) | 5 of 5, the reset faults on the interrupt and `rready` registers after the one-cycle reset only (see the known issues) | |
+The port budgets of `syn/msm_unit.sdc` split every path between two units
+at the border. Every input has a maximum delay and every output a maximum
+output delay of half the period (1,111 ps), so the two units of such a path
+share exactly one period. The reset input takes 667 ps, the block's own input
+budget, because no unit drives it. Every input has a minimum delay of 30 ps,
+and every output must hold its value for 30 ps after the clock. The ports
+are timed against virtual copies of the clock at the unit's registers. Once
+the unit's tree is built they take its mean insertion delay at WC (setup)
+and at BC (hold), and setup and hold are repaired against them, so the
+final timing checks what the repair worked on. The unit layouts leave out
+the wires between units, the block's clock tree above the units (the block
+tree is assumed to clock every unit's registers at the same time, within
+each unit's own skew) and the top's pin placement.
 
-Synthesis of the reduced build took 11 minutes and the flow 73 minutes to the
-end of global route on 6 threads (`make pnr-times`), on a machine shared
-with other runs. This is the third layout run, on the current RTL, with the
-config and constraints of the second. Setup and hold now meet at both
-corners against the constraints; the input ports' hold at BC against the
-tree as built and the missing detailed route are what remain (see the known
-issues).
+Unit layouts at 450 MHz, setup at WC and hold at BC, from the final timing
+of each routed unit (`make pnr`, table by `make pnr-report`):
+
+| unit | cells | area um2 | util % | macros | setup WC ps | hold BC ps | setup BC ps | hold WC ps | unrouted | DRC | equivalence |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| msm_reducer | 621,307 | 82,048 | 50.0 | 108 | +37.2 | +9.8 | +417.0 | +76.9 | 0 | 0 | equivalent |
+| msm_merger | 152,057 | 42,880 | 48.3 | 21 | +176.0 | +18.8 | +519.2 | +84.7 | 0 | 0 | equivalent |
+| msm_frontend | 178,989 | 67,694 | 49.0 | 74 | +85.7 | +0.3 | +283.0 | +79.1 | 0 | 0 | equivalent |
+| msm_landing | 167,838 | 47,238 | 50.1 | 18 | +251.2 | +16.9 | +547.6 | +77.2 | 0 | 0 | equivalent |
+| msm_onchip | 119,941 | 121,231 | 46.4 | 54 | +74.0 | +13.5 | +290.8 | +55.2 | 0 | 0 | equivalent |
+| msm_placement | 50,768 | 40,132 | 47.3 | 12 | +200.3 | +34.9 | +430.6 | +33.7 | 0 | 0 | equivalent |
+| msm_rde | 56,140 | 7,892 | 49.4 | 0 | +283.4 | +4.3 | +362.2 | +43.8 | 0 | 0 | equivalent |
+| msm_sched | 32,431 | 10,115 | 47.6 | 24 | +168.2 | +33.7 | +541.3 | +38.9 | 0 | 0 | equivalent |
+| msm_output | 21,955 | 4,004 | 54.7 | 12 | +293.2 | +21.6 | +368.6 | +28.5 | 0 | 0 | equivalent |
+| msm_status | 12,893 | 1,887 | 49.8 | 0 | +371.1 | +20.2 | +407.5 | +48.0 | 0 | 0 | equivalent |
+| msm_regs | 26,492 | 6,547 | 51.1 | 2 | +369.6 | +6.7 | +407.0 | +45.4 | 0 | 0 | equivalent |
+
+Cells leave out taps and fill; area is that of cells, taps and macros.
+Every unit was synthesized and laid out from scratch on the final RTL, the
+units three at a time on two or three threads each; the reducer took 61
+minutes, the landing buffer 44 and the rest under 35 (`make pnr-times`).
+Every unit uses the same settings but five. The scheduler's macros take a
+6 um halo (`syn/pnr/msm_sched.mk`). The reducer, merger, landing buffer and
+front end repair hold to a 50 ps margin in place of 15 ps, because their
+earlier layouts came out of detailed route up to 21 ps short of hold at BC
+on their outputs, as the routed clock reached their registers earlier than
+the estimate that the repair works from. The front end's hold slack at BC
+(+0.3 ps) is the smallest of the block. The scheduler and front end failed
+their first layouts with 677 and 1,323 router violations at the pins of the
+128 x 64 register-file macro, and the scheduler again with 404 after a wider
+halo. The RAM wrapper now builds those arrays from 64 x 64 macros.
+
+The whole reduced block can still be laid out in one piece to global route
+(`make pnr-block`). Its last run, on an earlier RTL, ended global route with
+setup +0.1 ps at WC and hold +13 ps at BC against the block's constraints,
+13,431 tracks over capacity, and no detailed route.
+
+Gate-level simulation of the whole reduced synthesized netlist (`make
+pnr-gatesim`, `make pnr-gatesim-fault`):
+
+| check | result |
+| --- | --- |
+| from X through an 8-cycle and a one-cycle reset | control outputs known and low in reset, known after, register reads known |
+| `bf16_single_table` on the netlist | passes |
+| planted netlist faults caught | 5 of 5, the reset faults on the interrupt and `rready` registers after the one-cycle reset only (see the known issues); the stop register's reset gating is shared with two other registers in this netlist, and its fault ties that shared gate |
 
 ## Known issues
 
-No test of `make test` fails today. The list below holds what is not built,
-not run, unmet or weaker than it should be.
+No test of `make test` fails today, and no known fault corrupts a result,
+loses or duplicates a row, breaks the output order or hangs the block. The
+lists below hold what is not built, not run, unmet or weaker than it should
+be.
 
-- Layout (`make pnr`) has not reached a routed block, and fails the input
-  ports' hold at BC against the clock tree as built (−64 ps). Three runs
-  were made. The first, on an earlier RTL, stopped after the clock tree with
-  setup at −1,266 ps (WC) and hold at −1,076 ps. For the second, the offsets
-  fetch registers its address RAM output before the 42-bit line add, the
-  ports are timed against a virtual clock with the tree's insertion delay,
-  hold is repaired after the clock tree and setup after global route; it
-  ended global route at −130 ps (WC) on output ports, with hold at −106 ps
-  (WC) and −136 ps (BC) and a 366 ps skew. The third run, with the same
-  config and constraints on the current RTL (the FP32 adder's aligner, the
-  FIFO, dispatch and reorder-buffer fixes, the host read port's skid and
-  register, the ports gated in reset), meets setup (+0.1 ps at WC) and hold
-  (+34 ps at WC, +13 ps at BC) against the constraints with a 31 ps skew.
-  The setup margin is nil: the worst path runs from the load port's read
-  FIFO to `s_axi_load_rdata`. Global route overflows by 13,431 tracks on
-  10,626 gcell edges, of which 4 have more wires than free tracks (the
-  tightest area is at 141% of what detailed routing can fill, and 0.5% of
-  the die is above 100%). Detailed route was not run: at 1.8 million nets it
-  takes hours beyond the time at hand, so the router's violation count is
-  missing and the figures above rest on global-route parasitics. Fixes for a
-  next attempt: port constraints per corner (or ports timed from a register
-  of the tree), pin placement that spreads the ports along the edges, and a
-  hold repair after the incremental route.
-- The constraints give the port clock one source latency, the tree's
-  insertion delay at WC (1,100 ps). The tree as built is shorter (about
-  900 ps at WC, 564 to 691 ps at BC), so the port checks of the flow are
-  pessimistic for output hold and optimistic for input hold. The layout
-  summary therefore re-times the ports at BC against the tree as built, and
-  that check fails for the inputs by 64 ps (outputs +223 ps), which the
-  flow's hold repair, working from the constraints, does not see. The unit
-  target `make pnr-unit UNIT=msm_fe_offs` shows the same on one unit (inputs
-  −9 ps at BC) and fails for it, with 0 router violations.
-- The equivalence check of the RTL against the flat synthesized netlist
-  (a step of `make pnr`, see `tools/README.rst`) gave no answer within
-  5 GB on the previous layout's netlist, nor within 10 GB in an earlier
-  attempt, and was not run on the current one. The netlist after global
-  route is checked against the synthesized one, so the chain from RTL to
-  layout is open at the first step. Each unit is checked against its RTL
-  when synthesized alone (the unit check in `tools/README.rst`, the reducer
-  with its FP32 modules kept whole), but those netlists are not the layout's
-  input: a chain unit by unit needs synthesis for layout to keep the unit
-  borders.
+### Performance limits
+
+These limit the rate, the timing margin or the area. None changes a result or an order.
+
+- Synthesis (`make synth`) meets 450 MHz by the layout estimate, with less
+  than 111 ps (5% of the period) to spare on seven paths of the top: +67 to
+  +73 ps on four paths from a reducer's INT8 scale register into its bias
+  register, and +102 to +106 ps from `i_rst_n` through the gate that closes
+  a port in reset to `s_axi_load_bvalid`, `s_axil_arready` and
+  `s_axi_load_rvalid`. The reset path takes the input and output budgets of
+  the block's constraints (30% of the period each). The estimate report
+  lists at most four paths of each kind, and all four register-to-register
+  paths it lists are under 111 ps, so more may exist. The figures of the
+  estimate move by 10 to 40 ps between syntheses of nearly the same RTL.
+- Under an ideal clock with unbuffered nets, four paths are logic depth and
+  are not restructured: the FP32 multiplier's second stage (about 30 levels
+  of shift decode, shift, normalize and round), the FP32 adder's second
+  stage (a 28-bit ripple add into the leading-zero count), the row locate's
+  16 by 16 stride product (about 35 levels ending in a ripple, −150 ps) and
+  the status unit's error log overflow flag (about 38 levels, −58 ps). A
+  carry-save form of the row locate product was written and checked on
+  random operands but not merged, for want of a full test run. The
+  accumulator RAMs' read enable and address (−376 ps) and the scheduler's
+  queue RAM write data (−247 ps) are fan-out.
+- The FP32 multiplier's hand-written carry-save tree maps to 28% more cells
+  than the multiplier that synthesis chose before (2,824 against 2,090
+  cells), about 1% of the block's area over 144 multipliers.
+- With the table latency spread evenly over 300 to 500 cycles (mean 400),
+  a run outside the suite missed the targets in the default mode: bus use
+  78% and 82%, and 19.5% of cycles waiting on an unlanded row. The targets
+  are stated for a fixed 400-cycle latency, which `make perf` measures.
+- With short bags (1 to 8 indices) the front end and the bag slots limit the
+  rate: about 0.4 rows per cycle with off-chip rows, since the 64 bag slots
+  are held for the off-chip round trip, and 0.31 rows per cycle all on-chip.
+  The target workloads (pooling lengths 1 to 64) are not limited by it.
+- When load-port reads run alone, the port sustains 7 beats in 8 cycles,
+  because a read holds a response-queue credit for one cycle longer since
+  the maintenance grant was registered. No load-port rate is specified.
+- The load port takes one write burst at a time, and a partial-strobe burst
+  streams one beat every two cycles.
+- INT8 rows stall the reducer's input while a row is replayed from staging,
+  about ceil(D/64) cycles per row.
+- The job overlap grew the front end's offsets storage by 16 KB of macros.
+
+### Checks not run or not proved
+
+These are checks that were not run, were run with less reach than the design needs, or rest on a sample or an assumption.
+
+- The layout is unit by unit (see Measured results), so no routed whole
+  block exists. The wires between units, the block's clock tree above the
+  units and its pin placement are not laid out, and the skew between units
+  is assumed to be absorbed by the block's tree. Every unit-to-unit path is
+  budgeted at the border with no share of the period left for those wires.
+- The equivalence chain is per unit. The flat synthesized netlist of the
+  whole block was never proved equal to the RTL (no answer within 10 GB),
+  and the top's wiring between the units is checked by simulation only.
 - The planted netlist faults (`make pnr-gatesim-fault`) are three reset
   faults and two datapath faults on bit 20 of lane 0, which seed 1 of
   `bf16_single_table` exercises. The reset faults on the interrupt register
@@ -262,41 +339,28 @@ not run, unmet or weaker than it should be.
   known values from registers that were reset, and the ports are closed by
   `i_rst_n` while it is held. A lost reset that reaches no control output
   and no register read is not seen by the reset check.
-- The hold margin of the layout is 15 ps at BC. The flow notes give 0.15 ns
-  for a kit timed in nanoseconds at a far longer period, and 15 ps is a
-  reading of that for ASAP7 that has not been confirmed. The macros have one Liberty
-  view, read at both corners, and the BC library has no A to Y arcs for
-  XOR2 and XNOR2, so those arcs are not timed at BC.
-- Synthesis (`make synth`) meets 450 MHz by the layout estimate, with less
-  than 111 ps (5% of the period) to spare on eight paths of the top: +30 to
-  +54 ps on four paths from the on-chip reducer's INT8 format register into
-  its bias register, and +92 to +102 ps from `i_rst_n` through the gate that
-  closes a port in reset to `m_axi_tbl0_rready`, `m_axi_tbl1_rready`,
-  `s_axi_load_bvalid` and `s_axi_load_rvalid`. The reset path takes the
-  input and output budgets of the constraints (30% of the period each). The
-  figures of the estimate move by 10 to 30 ps between syntheses of nearly
-  the same RTL.
-- Under an ideal clock with unbuffered nets, four paths are logic depth and
-  are not restructured: the FP32 multiplier's second stage (about 30 levels
-  of shift decode, shift, normalize and round, −205 ps in the reducers),
-  the FP32 adder's second stage (a 28-bit ripple add into the leading-zero
-  count, −73 to −133 ps), the row locate's 16 by 16 stride product (about
-  35 levels ending in a ripple, −139 ps) and the landing reader queue's fill
-  count behind the reader's pop decision (about 20 levels and a 9-bit
-  ripple, −195 ps). A carry-save form of the row locate product was written
-  and checked on random operands but not merged, for want of a full test
-  run. The accumulator RAMs' read enable and address (−376 ps) are fan-out
-  into 48 macro pins.
-- The FP32 multiplier's hand-written carry-save tree maps to 28% more cells
-  than the multiplier that synthesis chose before (2,824 against 2,090
-  cells), about 1% of the block's area over 144 multipliers.
+- The hold margin of the layout is 15 ps at BC, and 50 ps in the reducer,
+  merger, landing buffer and front end, whose routed clocks came out earlier
+  than the estimate the repair works from. The front end meets hold at BC by
+  0.3 ps only. The macros have one Liberty view, read at
+  both corners, and the BC library has no A to Y arcs for XOR2 and XNOR2, so
+  those arcs are not timed at BC.
 - The landing buffer's drain bound (every credit back within 604 cycles of
-  quiet inputs) is not proved: the induction step of its work count did not
-  finish in 20 minutes with Bitwuzla, nor in 15 minutes with Boolector after
-  the reader-queue part of the count was regrouped, and the bounded check of
-  10 cycles cannot reach it. Every other landing property is proved unbounded at 32 lines and
-  8 slots. The read engine and merger proofs run at 8 IDs and 4 slots only.
-  See the verification document, Proofs.
+  quiet inputs) is not proved with the full credit pool: the induction step
+  of its work count did not finish in 20 minutes with Bitwuzla, nor in 15
+  minutes with Boolector after the reader-queue part of the count was
+  regrouped, and the bounded check of 10 cycles cannot reach it. With the
+  scheduler held to 8 lines, 2 slots and 2 readers of credit (the buffer
+  cannot be built below 32 lines, so rows are at most 8 lines long there),
+  every credit is back within 24 quiet cycles for every fill, in four
+  bounded phases from every state that the proved invariants allow
+  (`make prove-landing-drain`, 7 minutes at two jobs, outside CI). That
+  proof rests on the unbounded landing invariants of `make prove` and their
+  cut points. A planted fault that keeps a poisoned row's reader credit
+  fails it (`make prove-landing-drain-fault`). Every other landing property
+  is proved unbounded at 32 lines and 8 slots. The read engine and merger
+  proofs run at 8 IDs and 4 slots only. See the verification document,
+  Proofs.
 - Seven landing proof tasks split the arrival and beat invariants by
   quarters of the ring, and each reads and prepares the whole model again,
   so the proofs' total CPU time did not fall; their wall time at eight jobs
@@ -307,32 +371,26 @@ not run, unmet or weaker than it should be.
   the on-chip tier's unit testbench, and the merger's keeping of both paths'
   error bits in one cycle only by an assertion: no traffic today sends a
   partial whose beats carry different error bits.
-- With the table latency spread evenly over 300 to 500 cycles (mean 400),
-  a run outside the suite missed the targets in the default mode: bus use
-  78% and 82%, and 19.5% of cycles waiting on an unlanded row. The targets
-  are stated for a fixed 400-cycle latency, which `make perf` measures.
 - `sched_window` bounds the landing peak from `SCHED_MARGIN` and the longest
   latency seen. At the reduced size it runs at a 16-cycle latency, because
   the landing buffer has only 64 slots there, and the two margins give the
   same peak, so there it checks the bound but not the margin's effect.
-- A row joins a read in flight only when both cover the same number of
-  lines, so rows of tables of different row lengths that share storage no
-  longer merge with each other.
-- The seed sweep (`make soak` at both sizes) was run again on commit
-  eef98ca, after the two fixes that its first run led to (a shorter row
-  poisoned through a longer read it joined, design review row 21, and
-  `STATUS.idle` lagging the last completion). With the soak held to an
-  85-minute budget at two jobs, it made 767 runs in 93 minutes against the
-  first sweep's 905: seeds 1000 to 1046 of every random test at both sizes
-  with drawn memory, sink and register settings (659 runs), and the
-  directed tests on seed 1000 at both sizes (108 runs). All passed. RTL
-  committed after eef98ca has not been swept.
+- The seed sweep (`make soak` at both sizes) last ran on commit 05f03c2,
+  whose RTL is the final RTL, with a 70-minute budget at two jobs: seeds
+  2000 to 2059 of every random test at both sizes, with drawn memory, sink
+  and register settings, 840 runs in 50 minutes, all started and all
+  passed. The directed tests were not run with this sweep (they run in
+  `make test` on their fixed seeds). The sweep is a sample of seeds, not a
+  proof.
 - Coverage (`make coverage`) is measured on the reduced-size top-level build,
   because the instrumented full-size model takes too long to compile, and is
-  not part of CI: from a clean build it took 24 minutes with two jobs on the
-  shared machine. Verilator gives continuous assignments no line points, so
-  the line figure counts `always` blocks and functions. The exclusions and
-  their reasons are listed in the verification document.
+  not part of CI: its last run took 23 minutes with two jobs on the shared
+  machine, reusing unit testbenches built before. It needs the Python
+  packages that `.ci/run` installs (`build/venv/bin` on the path). It
+  predates the `feature_*` top-level tests. Verilator gives continuous
+  assignments no line points, so the line figure counts `always` blocks and
+  functions. The exclusions and their reasons are listed in the
+  verification document.
 - Mutants m51 and m59 survive every top-level test and hold the two
   waivers, which m14 and m26 gave up when proved equivalent; both run in CI
   as waived rows. m51 changes which path the merger favours at the first
@@ -345,21 +403,11 @@ not run, unmet or weaker than it should be.
   checks, because each rests on an invariant of the reachable states; m04's
   needs the bag length limit as an assumption and holds for bags of at most
   1,024 rows, the specification's limit. The proofs stay out of CI; m26's
-  takes about 27 minutes.
+  took 26 minutes in the last run of `make mutants-eqy` (30 minutes for all six
+  proofs at two jobs, on the final RTL).
 - The line and branch figure, the second mutant set's results and the proof
   times were measured on a machine shared by several jobs, so run times are
   inflated.
-- With short bags (1 to 8 indices) the front end and the bag slots limit the
-  rate: about 0.4 rows per cycle with off-chip rows, since the 64 bag slots
-  are held for the off-chip round trip, and 0.31 rows per cycle all on-chip.
-  The target workloads (pooling lengths 1 to 64) are not limited by it.
-- When load-port reads run alone, the port sustains 7 beats in 8 cycles,
-  because a read holds a response-queue credit for one cycle longer since
-  the maintenance grant was registered. No load-port rate is specified.
-- The load port takes one write burst at a time, and a partial-strobe burst
-  streams one beat every two cycles.
-- A scrub is dropped when its candidate register is still full; the line is
-  corrected again on its next read.
 - The lookahead walk is checked against the scheduler model only for steady
   traffic with one bag per table and sample; its NextInterval spacing is not
   compared with an expected value. A table absent for more than 65,536 rows
@@ -367,12 +415,23 @@ not run, unmet or weaker than it should be.
   annotation sets only the issue window, and `sched_tag_wrap` finds results,
   order and idle state unchanged across three such returns, but the pacing
   after a return is not measured.
-- INT8 rows stall the reducer's input while a row is replayed from staging,
-  about ceil(D/64) cycles per row.
 - The top-level scrub race tests see a pending scrub only through the macro
   backdoor. In `ecc_scrub_write_lines` about 8 of 72 writes land after their
   line's read with no scrub of it written yet, and there a cancelled scrub
   and a dropped one look the same. The on-chip unit testbench watches the
   scrub handshakes and sees writes land with the line's scrub in flight,
   in a candidate register and in the queue.
-- The job overlap grew the front end's offsets storage by 16 KB of macros.
+- A clean `.ci/run` takes about 30 minutes on 8 cores: 30 minutes 12
+  seconds in its last run, 12 seconds over the 30-minute aim. An earlier
+  run, before the waived mutant rows were started first, shared the machine
+  with another test run and took 38.
+
+### Limits of the specification
+
+These follow from rules of the interface specification.
+
+- A row joins a read in flight only when both cover the same number of
+  lines, so rows of tables of different row lengths that share storage no
+  longer merge with each other.
+- A scrub is dropped when its candidate register is still full; the line is
+  corrected again on its next read.
