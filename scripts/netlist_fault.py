@@ -58,7 +58,6 @@ class Netlist:
         self.instances = []
         self.driver = {}
         self.loads = {}
-        self.load_cells = {}
         unknown = set()
         for match in INSTANCE.finditer(self.text):
             cell, name = match.group(1), match.group(2).strip()
@@ -77,8 +76,7 @@ class Netlist:
                     if pin.group(1) in outputs:
                         self.driver[net] = index
                     else:
-                        self.loads[net] = self.loads.get(net, 0) + 1
-                        self.load_cells.setdefault(net, []).append(index)
+                        self.loads.setdefault(net, []).append(index)
         if unknown:
             raise FaultError(f"cells without a model: {' '.join(sorted(unknown)[:10])}")
         if not self.instances:
@@ -122,7 +120,7 @@ class Netlist:
             seen.add(index)
             outputs = self.cells[self.instances[index][0]][0]
             pins = self.pins(index)
-            private = private and all(self.loads.get(net, 0) == 1 for pin, net, _, _ in pins if pin in outputs)
+            private = private and all(len(self.loads.get(net, ())) == 1 for pin, net, _, _ in pins if pin in outputs)
             order.append((index, depth, private))
             for pin, source, _, _ in pins:
                 if pin not in outputs:
@@ -140,7 +138,7 @@ class Netlist:
             for pin, net, _, _ in self.pins(current):
                 if pin not in outputs:
                     continue
-                for load in self.load_cells.get(net, ()):
+                for load in self.loads.get(net, ()):
                     if load in seen:
                         continue
                     seen.add(load)
