@@ -1150,6 +1150,16 @@ void Env::check_load_read(const LoadDriver::Burst& burst) {
   }
 }
 
+void Env::read_back(uint32_t first_line, uint32_t beats) {
+  LoadDriver::Burst burst;
+  burst.id = random_.below(256);
+  burst.address = first_line * 64;
+  burst.beats = beats;
+  load.start(&burst);
+  wait_until([&] { return burst.done; }, 20000, "load read");
+  check_load_read(burst);
+}
+
 void Env::inject_ecc(uint32_t line, unsigned word, unsigned bit) {
   backdoor.flip(line, word, bit);
   tier.flip(line, word, bit);

@@ -377,6 +377,8 @@ class Env {
   // returns the response the specification gives the burst
   uint8_t note_load_write(const LoadDriver::Burst& burst);
   void check_load_read(const LoadDriver::Burst& burst);
+  // a load read of consecutive lines in one burst, checked beat by beat
+  void read_back(uint32_t first_line, uint32_t beats);
 
   // on-chip tier errors injected through the backdoor and the counters they move
   void inject_ecc(uint32_t line, unsigned word, unsigned bit);

@@ -33,17 +33,6 @@ void inject_double(Env& env, uint32_t line, unsigned word, unsigned bits = msm::
   env.inject_ecc(line, word, second);
 }
 
-// a load read of consecutive lines, checked beat by beat against the model
-void read_back(Env& env, uint32_t first_line, uint32_t beats) {
-  LoadDriver::Burst burst;
-  burst.id = env.random().below(256);
-  burst.address = first_line * 64;
-  burst.beats = beats;
-  env.load.start(&burst);
-  env.wait_until([&] { return burst.done; }, 20000, "load read");
-  env.check_load_read(burst);
-}
-
 Line random_line(Env& env) {
   Line data;
   for (auto& byte : data) byte = static_cast<uint8_t>(env.random().next());
@@ -444,7 +433,7 @@ void test_ecc_scrub_write_lines(Env& env) {
       }
     }
     env.settle_scrubs(false);
-    read_back(env, lines[0], 8);
+    env.read_back(lines[0], 8);
     env.settle_scrubs(false);
     env.check_counters();
   }
@@ -481,11 +470,11 @@ void test_ecc_mixed_load_read(Env& env) {
     inject_double(env, first + 3, env.random().below(8));
     bad.insert({52, row});
 
-    read_back(env, first + 1, 1);
+    env.read_back(first + 1, 1);
     env.check_counters();
     env.settle_scrubs(true);
     if (!env.stored_line_matches(first + 1, false)) env.error("mixed line after its scrub differs from the model");
-    read_back(env, first, 4);
+    env.read_back(first, 4);
     env.check_counters();
     env.settle_scrubs(true);
     env.check_error_log();
@@ -598,7 +587,7 @@ void test_ecc_write_strobes(Env& env) {
   // what is left, read back and used by bags
   std::set<std::pair<uint32_t, uint32_t>> bad;
   for (uint32_t row = 0; row < 6; ++row) {
-    read_back(env, row_line(env, entry, row, 0), 4);
+    env.read_back(row_line(env, entry, row, 0), 4);
     env.settle_scrubs(false);
     for (uint32_t line : lines_of(row)) {
       if (env.tier.uncorrectable(line)) bad.insert({53, row});

@@ -745,13 +745,7 @@ void test_feature_load_during_job(Env& env) {
   finish(env);
   std::vector<Line> back;
   for (uint32_t line = region; line < region + 192; line += 64 - line % 64) {
-    const uint32_t beats = std::min(64 - line % 64, region + 192 - line);
-    LoadDriver::Burst burst;
-    burst.address = line * 64;
-    burst.beats = beats;
-    env.load.start(&burst);
-    env.wait_until([&] { return burst.done; }, 20000, "load read-back");
-    env.check_load_read(burst);
+    env.read_back(line, std::min(64 - line % 64, region + 192 - line));
   }
 }
 
