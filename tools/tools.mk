@@ -161,8 +161,9 @@ PNR_EQ_BUDGETS = echo "report_json: 'report.json'"; echo "log_file: 'eqcheck.log
 pnr_eq_need = { test -e $(1) || { echo "FAIL equivalence: $(1) is missing"; exit 1; }; }
 
 # the RTL of top $(2) from file list $(3) with reference options $(4) against
-# the netlist $(5), in folder $(1), with the synthesis stages $(6) as hints (an argument of blanks is none)
-# where given; a top without a clock port has no clock in its job
+# the netlist $(5), in folder $(1), with the synthesis stages $(6) as hints
+# where given (blanks count as none); a top without a clock port has no clock
+# in its job
 define eq_rtl_run
 rm -rf $(1)
 mkdir -p $(1)/in
