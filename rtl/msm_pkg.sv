@@ -31,7 +31,7 @@ package msm_pkg;
   localparam int ROW_LINES_W = 5;
   localparam int MAX_BAG_LEN = 1024;
   localparam int BAG_LEN_W = 11;
-  localparam int ORD_W = 10;
+  localparam int ORD_W = 24;
   localparam int STRIDE_W = 16;
   localparam int INDEX_W = 32;
 
@@ -44,6 +44,15 @@ package msm_pkg;
   localparam int BATCH_W = 24;
   localparam int NUM_T_W = 9;
   localparam int VEC_CNT_W = 32;
+
+  // training backward path
+  localparam int MAX_REFS = 2 ** 24 - 1;
+  localparam int ROW_CNT_W = 24;
+  localparam int UNIQ_W = 24;
+  localparam int STAGE_ENTRIES = 8;
+  localparam int STAGE_IDX_W = 3;
+  localparam int MAX_PITCH = 16;
+  localparam int PITCH_W = 5;
 
   // reducer and merger datapaths
   localparam int LANES = 64;
@@ -64,6 +73,9 @@ package msm_pkg;
   localparam int TBL_ID_W = 7;
   localparam int TBL_IDS = 128;
   localparam int TBL_PORTS = 2;
+  localparam int TBL_WID_W = 6;
+  localparam int TBL_WIDS = 64;
+  localparam int WR_INFO_W = TABLE_W + UNIQ_W;
   localparam int LOAD_ADDR_W = 32;
   localparam int LOAD_ID_W = 8;
   localparam int TUSER_W = 1 + JOB_TAG_W;
@@ -118,8 +130,36 @@ package msm_pkg;
     TIER_ON  = 1'b1
   } tier_e;
 
+  typedef enum logic {
+    JOB_FWD = 1'b0,
+    JOB_BWD = 1'b1
+  } job_kind_e;
+
+  typedef enum logic {
+    OPT_SGD     = 1'b0,
+    OPT_ADAGRAD = 1'b1
+  } optim_e;
+
+  typedef enum logic {
+    GFMT_FP32 = 1'b0,
+    GFMT_BF16 = 1'b1
+  } gfmt_e;
+
+  // forward row, gradient row, target row or state line of a backward bag
+  typedef enum logic [1:0] {
+    ROW_FWD    = 2'd0,
+    ROW_GRAD   = 2'd1,
+    ROW_TARGET = 2'd2,
+    ROW_STATE  = 2'd3
+  } row_kind_e;
+
   // error causes, one bit each; a poisoned bag carries the union of its causes
   typedef struct packed {
+    logic wr_resp;
+    logic stride_short;
+    logic target_fmt;
+    logic row_order;
+    logic ref_bad;
     logic out_resp;
     logic table_bad;
     logic tlist_resp;
@@ -169,6 +209,11 @@ package msm_pkg;
     omode_e omode;
     ofmt_e ofmt;
     logic irq_en;
+    job_kind_e kind;
+    optim_e optim;
+    gfmt_e gfmt;
+    logic [31:0] lr;
+    logic [31:0] eps;
     logic [BATCH_W-1:0] batch;
     logic [NUM_T_W-1:0] tables;
     logic [ADDR_W-1:0] tlist_addr;
@@ -178,6 +223,7 @@ package msm_pkg;
 
   typedef struct packed {
     logic [JOB_TAG_W-1:0] tag;
+    job_kind_e kind;
     omode_e omode;
     logic irq_en;
     logic [ADDR_W-1:0] out_addr;
@@ -191,6 +237,7 @@ package msm_pkg;
   // row of a sample on its tier and job_start the first of a job; the lookahead scheduler
   // keys its history on them
   typedef struct packed {
+    row_kind_e kind;
     logic [TABLE_W-1:0] tpos;
     logic job_start;
     logic sample_start;
@@ -267,10 +314,77 @@ package msm_pkg;
     pool_e pool;
     ofmt_e ofmt;
     logic [BAG_LEN_W-1:0] len;
-    logic [BAG_LEN_W-1:0] rows_on;
-    logic [BAG_LEN_W-1:0] rows_off;
+    logic [ROW_CNT_W-1:0] rows_on;
+    logic [ROW_CNT_W-1:0] rows_off;
+    logic bwd;
     err_t err;
   } close_t;
+
+  // target row or state line into the optimizer's staging, one reducer beat unpacked to FP32:
+  // 64 lanes for 16-bit formats, the low 32 for FP32; a state line is beat 0 with its 16 words
+  // in lanes 0 to 15
+  typedef struct packed {
+    logic [BAG_SLOT_W-1:0] bag;
+    logic state;
+    fmt_e fmt;
+    logic [RBEAT_IDX_W-1:0] beat;
+    logic beat_last;
+    logic poison;
+    logic [LANES*32-1:0] data;
+  } tbeat_t;
+
+  // aggregated gradient of a backward bag from the merger, 16 FP32 a beat, no mean or rounding
+  typedef struct packed {
+    logic [BAG_SLOT_W-1:0] bag;
+    logic [PBEAT_IDX_W-1:0] beat;
+    logic beat_last;
+    err_t err;
+    logic [PART_LANES*32-1:0] data;
+  } gbeat_t;
+
+  typedef enum logic [1:0] {
+    UPD_JOB = 2'd0,
+    UPD_ROW = 2'd1,
+    UPD_END = 2'd2
+  } upd_kind_e;
+
+  // front end to optimizer, in bag order: a job record, one record per backward bag, an end record
+  typedef struct packed {
+    upd_kind_e kind;
+    logic [JOB_TAG_W-1:0] tag;
+    optim_e optim;
+    logic [31:0] lr;
+    logic [31:0] eps;
+    logic [BAG_SLOT_W-1:0] bag;
+    logic [TABLE_W-1:0] table_id;
+    logic [UNIQ_W-1:0] uniq;
+    tier_e tier;
+    fmt_e fmt;
+    logic [DIM_W-1:0] dim;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [ROW_LINES_W-1:0] lines;
+    logic [LINE_ADDR_W-1:0] state_line;
+    logic [3:0] state_word;
+  } upd_t;
+
+  // optimizer write-back beat to a table port; the first beat carries the burst
+  typedef struct packed {
+    logic port;
+    logic first;
+    logic last;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [ROW_LINES_W-1:0] beats;
+    logic [WR_INFO_W-1:0] info;
+    logic [AXI_STRB_W-1:0] strb;
+    logic [LINE_W-1:0] data;
+  } wbeat_t;
+
+  // optimizer write of one tier line, a partial strobe is a read-modify-write
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0] line;
+    logic [AXI_STRB_W-1:0] strb;
+    logic [LINE_W-1:0] data;
+  } twrite_t;
 
   // pooled vector into the output stage, 64 bytes a beat
   typedef struct packed {
@@ -334,6 +448,13 @@ package msm_pkg;
     logic tbl1_rready;
     logic out_tvalid;
     logic out_tready;
+    logic row_updated;
+    logic fe_skip;
+    logic opt_skip;
+    logic tbl0_awvalid;
+    logic tbl0_awready;
+    logic tbl1_awvalid;
+    logic tbl1_awready;
   } stat_term_t;
 
   // counted events of one cycle; the ecc fields count lines
@@ -352,6 +473,10 @@ package msm_pkg;
     logic tbl0_beat;
     logic tbl1_beat;
     logic out_stall;
+    logic row_updated;
+    logic [1:0] row_skipped;
+    logic tbl0_write;
+    logic tbl1_write;
   } stat_ev_t;
 
   // register map, byte offsets on the AXI4-Lite port
@@ -369,7 +494,7 @@ package msm_pkg;
   localparam logic [15:0] REG_STAT_BASE = 16'h0400;
   localparam logic [15:0] REG_RING_BASE = 16'h1000;
 
-  localparam logic [31:0] ID_VALUE = 32'h4D53_4D01;
+  localparam logic [31:0] ID_VALUE = 32'h4D53_4D02;
 
   // CTRL fields
   localparam int CTRL_ENABLE = 0;
@@ -412,6 +537,10 @@ package msm_pkg;
   localparam logic [9:0] SREG_ERRORS = 10'h07C;
   localparam logic [9:0] SREG_LAND_OCC = 10'h080;
   localparam logic [9:0] SREG_LAND_PEAK = 10'h084;
+  localparam logic [9:0] SREG_ROWS_UPDATED = 10'h088;
+  localparam logic [9:0] SREG_ROWS_SKIPPED = 10'h08C;
+  localparam logic [9:0] SREG_TBL0_WRITES = 10'h090;
+  localparam logic [9:0] SREG_TBL1_WRITES = 10'h094;
 
   // IRQ bits
   localparam int IRQ_JOB_DONE = 0;
@@ -423,6 +552,11 @@ package msm_pkg;
   localparam int JD_OMODE_BIT = 17;
   localparam int JD_OFMT_BIT = 18;
   localparam int JD_IRQ_BIT = 19;
+  localparam int JD_KIND_BIT = 20;
+  localparam int JD_OPTIM_BIT = 21;
+  localparam int JD_GFMT_BIT = 22;
+  localparam int JD_LR_LSB = 320;
+  localparam int JD_EPS_LSB = 352;
   localparam int JD_BATCH_LSB = 32;
   localparam int JD_TABLES_LSB = 64;
   localparam int JD_TLIST_LSB = 128;
@@ -435,6 +569,16 @@ package msm_pkg;
   localparam int TD_INDICES_LSB = 128;
   localparam int TD_WEIGHTS_LSB = 192;
 
+  // backward table descriptor; offsets, references and factors sit where the forward
+  // descriptor keeps offsets, indices and weights
+  localparam int TD_FACTORS_BIT = 10;
+  localparam int TD_UNIQ_LSB = 32;
+  localparam int TD_ROWS_LSB = 256;
+  localparam int TD_GRAD_LSB = 320;
+  localparam int TD_GROWS_LSB = 384;
+  localparam int TD_PITCH_LSB = 416;
+  localparam int TD_STATE_LSB = 448;
+
   function automatic job_desc_t job_decode(input logic [LINE_W-1:0] entry);
     job_desc_t job;
     job.tag = entry[JD_TAG_LSB+:JOB_TAG_W];
@@ -442,6 +586,11 @@ package msm_pkg;
     job.omode = omode_e'(entry[JD_OMODE_BIT]);
     job.ofmt = ofmt_e'(entry[JD_OFMT_BIT]);
     job.irq_en = entry[JD_IRQ_BIT];
+    job.kind = job_kind_e'(entry[JD_KIND_BIT]);
+    job.optim = optim_e'(entry[JD_OPTIM_BIT]);
+    job.gfmt = gfmt_e'(entry[JD_GFMT_BIT]);
+    job.lr = entry[JD_LR_LSB+:32];
+    job.eps = entry[JD_EPS_LSB+:32];
     job.batch = entry[JD_BATCH_LSB+:BATCH_W];
     job.tables = entry[JD_TABLES_LSB+:NUM_T_W];
     job.tlist_addr = entry[JD_TLIST_LSB+:ADDR_W];
