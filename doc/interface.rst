@@ -14,6 +14,11 @@ from its tier, pools each bag in FP32 and sends the pooled vectors, in job,
 sample and table order, either as AXI4-Stream packets or as AXI4 writes to
 memory. Jobs complete in ring order.
 
+A backward job runs one training step instead. It sums the gradients of the
+bags that referenced each row, applies SGD or row-wise Adagrad to the row and
+writes it back to its tier, off-chip through write channels of the two table
+ports (see Backward jobs).
+
 This document specifies everything visible at the ports and registers. The
 register and descriptor offsets are also given by the register description
 and the generated C header of the software directory.
@@ -68,9 +73,10 @@ Ports
      - table lists, offsets, indices, weights; pooled vectors and poison
        bitmaps in memory mode
    * - ``m_axi_tbl0_``, ``m_axi_tbl1_``
-     - AXI4 manager, read only
-     - 48-bit address, 512-bit data, 7-bit ID
-     - off-chip row reads, at most 128 outstanding each
+     - AXI4 manager, read and write
+     - 48-bit address, 512-bit data, 7-bit read ID, 6-bit write ID
+     - off-chip row reads, at most 128 outstanding each; row and state
+       writes of backward jobs, at most 64 outstanding each
    * - ``s_axi_load_``
      - AXI4 subordinate, read and write
      - 32-bit address, 512-bit data, 8-bit ID
@@ -103,7 +109,9 @@ Ports
    * - ``m_axi_tbl0_``, ``m_axi_tbl1_``
      - ``arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``, ``arvalid``,
        ``arready``, ``rid``, ``rdata``, ``rresp``, ``rlast``, ``rvalid``,
-       ``rready``
+       ``rready``, ``awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``,
+       ``awvalid``, ``awready``, ``wdata``, ``wstrb``, ``wlast``, ``wvalid``,
+       ``wready``, ``bid``, ``bresp``, ``bvalid``, ``bready``
    * - ``s_axi_load_``
      - ``awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``, ``awvalid``,
        ``awready``, ``wdata``, ``wstrb``, ``wlast``, ``wvalid``, ``wready``,
@@ -126,7 +134,8 @@ AXI4 manager rules
 
 Every burst issued by the engine is INCR with 64-byte beats (``arsize`` and
 ``awsize`` equal 6), starts on a 64-byte boundary and never crosses a 4 KB
-boundary. On the host port every write beat has all 64 strobes high.
+boundary. On the host port every write beat has all 64 strobes high. On the
+table ports the strobes are those of Backward jobs, Writes.
 
 .. list-table:: IDs on the manager ports
    :header-rows: 1
@@ -153,6 +162,10 @@ boundary. On the host port every write beat has all 64 strobes high.
    * - row reads
      - 0 to 127
      - each table port; an ID is not reused while outstanding
+   * - row and state writes
+     - 0 to 63
+     - each table port's write channel; an ID is not reused while
+       outstanding
 
 Read data may return in any order across IDs and may be interleaved beat by
 beat between bursts of different IDs. Data of one ID returns in request order,
@@ -163,8 +176,10 @@ to table port ``p``, where ``p`` is the exclusive OR of byte-address bits 47 to
 
 The engine reads from host memory only 64-byte lines that hold data it needs
 (table descriptors of a job it checks, ``offsets[0..B]`` of each table, and
-the indices and weights of bags it fetches). It may read a line more than
-once. It writes only the output and bitmap regions of memory-mode jobs.
+the indices and weights of bags it fetches; for a backward job the unique
+rows, ``offsets[0..U]``, and the references and factors of its unique rows).
+It may read a line more than once. The unique-row, offsets, reference and
+factor reads of a backward job use host IDs 1 to 4, each ID in job order. It writes only the output and bitmap regions of memory-mode jobs.
 
 Reads on each host stream follow job order. The streams run ahead of one
 another, so the table list of the next job and the offsets of a taken job
@@ -270,7 +285,8 @@ ignores them.
      - byte address of the poison bitmap (memory mode)
 
 A 48-bit address field occupies the whole of its lower word and bits 15:0 of
-its upper word.
+its upper word. Bits 20 to 22 and words 10 and 11 hold the fields of backward
+jobs (see Backward jobs) and are written as zero for a forward job.
 
 Table list
 ----------
@@ -352,7 +368,7 @@ The first row of the following table that matches a job decides its outcome.
      - Outcome
    * - ``T`` is 0 or greater than 256
      - aborted with ``table_bad``, table list not read
-   * - ``T`` valid and ``B`` = 0
+   * - ``T`` valid and ``B`` = 0 (forward job)
      - completes successfully with status 0, no vectors, no reads of the
        table list, no writes
    * - any beat of the table-list read has a response other than OKAY
@@ -605,7 +621,8 @@ Completion
 Jobs complete in ring order. A stream-mode job completes when the last beat
 of its last vector is accepted. A memory-mode job completes when the write
 responses of all its vector and bitmap writes have returned. An aborted job
-or a job with ``B`` = 0 completes once every earlier job has completed.
+or a job with ``B`` = 0 completes once every earlier job has completed. A
+backward job completes as Backward jobs, Order and completion states.
 
 At completion, at one clock edge, ``JOB_STATUS[e]`` of the job's entry ``e``
 is written, ``RING_CONS`` advances by one, and ``IRQ_STATUS.job_done`` is set
@@ -614,6 +631,327 @@ when the descriptor's ``irq_en`` is 1.
 A write error response (SLVERR or DECERR) on a memory-mode write does not
 stop the job. Its remaining writes are issued, and the job completes with
 ``out_resp`` in its status and one error-log entry.
+
+Backward jobs
+=============
+
+A backward job runs one training step on the tables of its table list. For
+each table, host software lists the distinct rows that the forward batch
+referenced (the unique rows, strictly ascending) and, for each unique row, its
+references: rows of the table's gradient array that hold the gradients of
+the bags containing it, one reference per occurrence, with an optional FP32
+factor each. The engine adds the referenced gradient rows into one aggregated
+gradient ``g`` per unique row, applies the job's optimizer to the row and
+writes the row back, and for row-wise Adagrad also updates the row's state.
+A backward job emits no vectors and writes nothing on the host port.
+
+This is the forward CSR form with bags over unique rows and indices over
+gradient rows. The engine does not sort or merge the lists, and every unique
+row is read and written at most once per job.
+
+Job descriptor
+--------------
+
+A backward job has ``kind`` = 1 and uses the fields below. It ignores
+``batch``, ``omode``, ``ofmt``, ``out_addr`` and ``bitmap_addr``. ``tag``,
+``copy``, ``irq_en``, ``tables`` and ``tlist_addr`` keep their forward
+meaning.
+
+.. list-table:: Backward fields of the job descriptor
+   :header-rows: 1
+   :widths: 18 12 14 56
+
+   * - Field
+     - Bits
+     - Word, bits
+     - Meaning
+   * - ``kind``
+     - 20
+     - 0, 20
+     - 0 forward, 1 backward
+   * - ``optim``
+     - 21
+     - 0, 21
+     - optimizer: 0 SGD, 1 row-wise Adagrad
+   * - ``gfmt``
+     - 22
+     - 0, 22
+     - gradient format: 0 FP32, 1 BF16
+   * - ``lr``
+     - 351:320
+     - 10, 31:0
+     - learning rate, FP32
+   * - ``eps``
+     - 383:352
+     - 11, 31:0
+     - epsilon, FP32, used by Adagrad only
+
+Table descriptor
+----------------
+
+The table list of a backward job holds ``T`` backward table descriptors of
+64 bytes, descriptor ``t`` at ``tlist_addr + 64t``.
+
+.. list-table:: Backward table descriptor (64 bytes)
+   :header-rows: 1
+   :widths: 18 12 14 56
+
+   * - Field
+     - Bits
+     - Word, bits
+     - Meaning
+   * - ``table``
+     - 7:0
+     - 0, 7:0
+     - table number, selecting the placement-map entry
+   * - ``factors``
+     - 10
+     - 0, 10
+     - 1 when every reference has a factor in the factors array
+   * - ``uniq_count``
+     - 55:32
+     - 1, 23:0
+     - ``U``, number of unique rows (0 to 16,777,215)
+   * - ``offsets_addr``
+     - 111:64
+     - 2 and 3, 47:0
+     - byte address of the offsets array (``U + 1`` entries)
+   * - ``refs_addr``
+     - 175:128
+     - 4 and 5, 47:0
+     - byte address of the references array
+   * - ``factors_addr``
+     - 239:192
+     - 6 and 7, 47:0
+     - byte address of the factors array, read only when ``factors`` is 1
+   * - ``rows_addr``
+     - 303:256
+     - 8 and 9, 47:0
+     - byte address of the unique-row array (``U`` entries)
+   * - ``grad_addr``
+     - 367:320
+     - 10 and 11, 47:0
+     - byte address of the gradient array
+   * - ``grad_rows``
+     - 415:384
+     - 12, 31:0
+     - ``G``, number of rows of the gradient array
+   * - ``grad_pitch``
+     - 420:416
+     - 13, 4:0
+     - gradient row pitch in 64-byte lines: 1, 2, 4, 8 or 16
+   * - ``state_addr``
+     - 495:448
+     - 14 and 15, 47:0
+     - byte address of the state array, used by Adagrad only
+
+``offsets_addr``, ``refs_addr``, ``factors_addr``, ``rows_addr`` and
+``state_addr`` are 4-byte aligned, and their bits 1:0 are ignored and taken
+as zero. Bits 5:0 of ``grad_addr`` are ignored and taken as zero.
+
+Arrays
+------
+
+Every array element is a little-endian 32-bit value, element ``k`` at byte
+address ``base + 4k`` computed in 48 bits. The unique-row array holds the row
+numbers ``rows[0]`` to ``rows[U-1]``. Unique row ``u`` owns references
+``offsets[u]`` to ``offsets[u+1] - 1`` of the references array, and their
+factors at the same positions of the factors array. Its reference count is
+``n = offsets[u+1] - offsets[u]``.
+
+A reference ``r`` names row ``r`` of the table's gradient array. That row
+holds a gradient vector of ``D`` elements in the job's gradient format
+(FP32 at byte ``4e``, BF16 at byte ``2e``), occupying
+``ceil(D * 4 / 64)`` or ``ceil(D * 2 / 64)`` lines from line
+``grad_addr / 64 + grad_pitch * r``. The host fills the rows so that the
+gradient of every bag of the forward job that contained the unique row is
+referenced once. For a table listed once in the forward job, row ``r``
+usually holds the gradient of the bag of sample ``r``. For a table listed at
+several positions, the host gives each position its own range of rows, so
+that one backward descriptor updates each row once.
+
+For Adagrad the state array holds one FP32 accumulator per row of the table,
+the state of row ``x`` at byte ``state_addr + 4x`` computed in 48 bits, for
+rows of either tier. SGD reads no state.
+
+Table-list check
+----------------
+
+A backward job is checked as a forward job is, before its first row. Besides
+``tlist_resp`` and a table with ``D`` = 0 in the job's copy, the check fails
+with ``table_bad`` when a descriptor's ``grad_pitch`` is not 1, 2, 4, 8 or
+16, is smaller than the gradient vector's lines, or when ``grad_addr / 64``
+is not a multiple of ``grad_pitch``. Gradient rows therefore never cross a
+4 KB boundary. The pooling mode field (bits 9:8) is not used and not checked.
+``B`` takes no part, so a backward job with a valid ``T`` and ``B`` = 0 is
+processed like any other.
+
+Walk
+----
+
+A backward job walks its tables in table-list order and, within a table, the
+unique rows in array order. A unique row with ``n`` = 0 is passed over: it is
+neither read nor written, and this is not an error. Every other unique row is
+checked (see Skipped rows) and, if it passes, becomes one bag of the job. The
+engine reads its target row (the row to update, located through the job's
+map copy as a forward index is), for Adagrad the 64-byte line of the state
+array that holds the row's state, and the gradient rows of its references in
+reference order. A bag has at most 16,777,215 references.
+
+Gradient sum
+  Reference ``i`` of a unique row (0 to ``n - 1``) is converted to FP32
+  exactly, multiplied by its factor and rounded when ``factors`` is 1, and
+  added into partial ``i mod 4``. The four partials start at +0.0 and
+  ``g = (p0 + p1) + (p2 + p3)``. This is the off-chip path partial of a
+  forward bag, with references in place of rows.
+
+Optimizer
+  ``w`` is the target row converted to FP32 (FP32, BF16 and FP16 exactly) and
+  ``a`` the row's FP32 state. Every operation below is one binary32
+  operation, rounded to nearest even.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 24 76
+
+     * - Optimizer
+       - Update, for every element ``e`` below ``D``
+     * - SGD
+       - ``w'[e] = w[e] - lr * g[e]``
+     * - row-wise Adagrad
+       - ``q`` = sum of the squares ``g[e] * g[e]`` in the order below;
+         ``a' = a + q * R[D]``; ``m = lr / (sqrt(a') + eps)``;
+         ``w'[e] = w[e] - m * g[e]``
+
+  ``R[D]`` is the FP32 value nearest ``1/D`` that the mean pooling mode uses.
+  The square root and the division are correctly rounded. The squares are
+  summed in a fixed order: element ``e`` belongs to lane ``e mod 16`` and
+  beat ``b = e / 16`` adds into partial ``b mod 4`` of its lane, every partial
+  starting at +0.0. Each lane gives ``(p0 + p1) + (p2 + p3)``, and the 16
+  lane sums are added as a balanced tree in lane order,
+  ``(((l0 + l1) + (l2 + l3)) + ((l4 + l5) + (l6 + l7))) + (((l8 + l9) +
+  (l10 + l11)) + ((l12 + l13) + (l14 + l15)))``. Lanes and beats beyond ``D``
+  add nothing.
+
+Conversion
+  ``w'`` is written in the row's format: FP32 as computed, BF16 and FP16
+  rounded to nearest even. An FP16 result beyond the format's range becomes
+  an infinity of the same sign, and a NaN becomes ``0x7FC0`` in BF16 and
+  ``0x7E00`` in FP16. ``a'`` is written as FP32. INT8 rows are not trained.
+
+Writes
+------
+
+An off-chip target row is written as one AXI4 write burst on the table port
+of its read (the port hash of its first line), from its first line, with
+``awlen`` = ``lines - 1`` and strobes high on exactly the row's bytes (bytes
+0 to ``4D - 1`` or ``2D - 1`` from the row's start). The state ``a'`` is
+written as one beat at the line that holds it, on that line's port, with the
+strobes of its four bytes only. No other bytes are written.
+
+Each table port has a write channel with 6-bit IDs. At most 64 writes are
+outstanding on each port, and an ID is not reused while its write is
+outstanding. Write responses may return in any order across IDs. The engine
+may offer a burst's first W beat before its AW is accepted, and W data on
+each port follows the order of the AW transfers.
+
+An on-chip target row is written through the tier as a load-port write is: a
+line that the row covers whole is written with fresh check bits, and a
+partial last line is a read-modify-write in which the bytes beyond the row
+keep their contents (see ECC). Every scrub of a written line is cancelled as
+a load-port write cancels it. The written data is visible to every row read
+and load read issued after the job completes.
+
+Order and completion
+--------------------
+
+A backward job reads and writes the same rows, and AXI orders no read
+against a write, so backward jobs are serialized. A backward job reads no
+row before every earlier job has completed, and the job after it reads no
+row before the backward job has completed. The table lists, offsets and
+arrays of later jobs may be read meanwhile. A backward job completes when
+every write response of its writes has returned, every tier write is done
+and its counts are final. It then completes in ring order as every job does
+(``JOB_STATUS``, ``RING_CONS``, ``IRQ_STATUS.job_done``). ``CTRL.stop``
+takes effect after a backward job that was taken has completed.
+
+A reset during a backward job, shared with the AXI peers as every reset is,
+can leave a target row or state partly written, and it clears the counters
+and the error log. Every target row and state of that job is then undefined,
+and the host restores the job's tables from its own copy before running it
+again. Rows and states that the job does not update are left untouched.
+
+Skipped rows
+------------
+
+Every unique row with ``n`` above 0 is updated exactly once or not at all. A
+row that is not updated because of an error is skipped: it writes one
+error-log entry and counts once in ``ROWS_SKIPPED``. The entry holds the
+table number, the unique row's position ``u`` in the ``sample`` field, and
+the union of the row's causes.
+
+The row checks are made together before the row's bag is made. When any of
+them applies, the row is skipped and none of its lines are read. A ``csr_resp``
+of the row's own entries (``rows[u]``, ``offsets[u]`` or ``offsets[u+1]``)
+is then the entry's only cause. Otherwise the entry holds every row check
+that applies.
+
+.. list-table:: Row checks
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cause
+     - Condition
+   * - ``csr_resp``
+     - a beat carrying ``rows[u]``, ``offsets[u]`` or ``offsets[u+1]`` has a
+       response other than OKAY
+   * - ``bag_bad``
+     - ``offsets[u+1] < offsets[u]``
+   * - ``row_order``
+     - ``u`` > 0 and ``rows[u] <= rows[u-1]``, where ``rows[u-1]`` is the
+       previous entry of the array, whatever its own outcome, and came
+       without an error response
+   * - ``row_addr``
+     - ``rows[u]`` is outside the table's ranges, an off-chip target row
+       crosses a 4 KB page, or an on-chip target row runs past the tier
+   * - ``target_fmt``
+     - the target row's range has the INT8 format
+   * - ``stride_short``
+     - the target row's range has a stride smaller than the row's line count,
+       so the row's write-back would reach the next row
+
+Once the bag is made, the causes below poison it. Its gradient rows are read
+as described, the row is not written, and its entry holds the union of the
+bag's causes.
+
+.. list-table:: Causes after the bag is made
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cause
+     - Condition
+   * - ``ref_bad``
+     - a reference is ``G`` or above; that gradient row is not read, and the
+       other references are read as usual
+   * - ``csr_resp``
+     - a beat carrying a reference or factor of the row has a response other
+       than OKAY; the references whose reference or factor came in that beat
+       are not read
+   * - ``row_resp``
+     - a beat of the target row, the state line or a gradient row read has
+       SLVERR or DECERR
+   * - ``ecc_uncorr``
+     - a line of an on-chip target row has an uncorrectable word
+
+A write response other than OKAY on a row or state write sets ``wr_resp``:
+the job completes with ``wr_resp`` in its status, one entry is logged per
+failing write (table and ``u`` of its row), and the contents of the row or
+state are unknown. Such a row counts in ``ROWS_UPDATED``, not in
+``ROWS_SKIPPED``.
+
+Entries of rows skipped after their bag was made appear in unique-row order.
+The order between them and the entries of rows skipped by the row checks, and
+of write errors, is free.
 
 On-chip tier load port
 ======================
@@ -769,7 +1107,7 @@ Address bits 1:0 are ignored. The port answers OKAY except where stated.
    * - 0x0000
      - ``ID``
      - RO
-     - 0x4D534D01
+     - 0x4D534D02
      - block identifier and major version
    * - 0x0004
      - ``CTRL``
@@ -876,6 +1214,11 @@ Address bits 1:0 are ignored. The port answers OKAY except where stated.
      - RW
      - 0
      - highest landing lines in use
+   * - 0x0488 to 0x0494
+     - counters
+     - RO
+     - 0
+     - backward-job rows and table-port writes
    * - 0x1000 + 64e + 4w
      - ``RING[e][w]``
      - RW
@@ -897,15 +1240,16 @@ ID
      - Meaning
    * - ``major``
      - 7:0
-     - 0x01
+     - 0x02
      - major version of the release
    * - ``block``
      - 31:8
      - 0x4D534D
      - block identifier, "MSM" in ASCII
 
-Release 1.0 reads 0x4D534D01. A minor release that keeps the register map
-keeps the value of ``major``.
+Release 1.0 read 0x4D534D01. The register map and descriptors of backward
+jobs make this major version 2, read as 0x4D534D02. A minor release that
+keeps the register map keeps the value of ``major``.
 
 CTRL
 ----
@@ -952,8 +1296,8 @@ STATUS
      - 0
      - 1
      - every job taken has completed, no transaction is outstanding on the
-       host, table or load ports, no stream beat is pending and the landing
-       buffer has freed every line
+       host, table or load ports (table-port writes included), no stream
+       beat is pending and the landing buffer has freed every line
    * - ``halted``
      - 1
      - 0
@@ -1067,14 +1411,16 @@ JOB_STATUS
      - Bits
      - Meaning
    * - ``err``
-     - 7:0
+     - 12:0
      - job error causes, 0 for success (bit layout as in the Errors table)
    * - ``tag``
      - 31:16
      - job tag
 
-The job error causes are ``tlist_resp`` and ``table_bad`` for an aborted job
-and ``out_resp`` for a failed output write. Poisoned bags do not set bits in
+The job error causes are ``tlist_resp`` and ``table_bad`` for an aborted job,
+``out_resp`` for a failed output write and ``wr_resp`` for a failed row or
+state write of a backward job. Skipped rows of a backward job do not set
+bits in ``JOB_STATUS``. Poisoned bags do not set bits in
 ``JOB_STATUS``. They are reported by ``tuser``, the bitmap and the error log.
 
 Interrupts
@@ -1119,9 +1465,10 @@ show the oldest entry and read 0 when the log is empty. A write to
      - table number (0 where the entry concerns no table)
    * - ``ERRLOG_HEAD0``
      - 31:8
-     - sample (0 where the entry concerns no sample)
+     - sample, or the unique row's position ``u`` for a row of a backward
+       job (0 where the entry concerns neither)
    * - ``ERRLOG_HEAD1``
-     - 7:0
+     - 12:0
      - causes (bit layout as in the Errors table)
    * - ``ERRLOG_HEAD1``
      - 31:16
@@ -1194,8 +1541,23 @@ Every counter is 32 bits, read-only, reset to 0 and wrapping.
    * - 0x047C
      - ``ERRORS``
      - error-log entries generated, dropped ones included
+   * - 0x0488
+     - ``ROWS_UPDATED``
+     - rows of backward jobs whose row and state writes have all been issued
+   * - 0x048C
+     - ``ROWS_SKIPPED``
+     - rows of backward jobs skipped because of an error
+   * - 0x0490
+     - ``TBL0_WRITES``
+     - write bursts accepted on table port 0
+   * - 0x0494
+     - ``TBL1_WRITES``
+     - write bursts accepted on table port 1
 
-Row counts exclude rows with an address error. ``ECC_ADDR`` holds the tier
+Row counts exclude rows with an address error. They include the target
+rows, state lines and gradient rows of backward jobs, each on its tier.
+``BAGS`` counts the bags of backward jobs as well. The busy, stall and wait
+counters count backward jobs as forward ones. ``ECC_ADDR`` holds the tier
 line of the most recent read with a corrected word in bits 31:0, and 0 until
 the first. A read whose errors are all uncorrectable does not change it.
 
@@ -1266,6 +1628,31 @@ changes the number or order of vectors.
      - a memory-mode write response is SLVERR or DECERR
      - job completes with the error, one log entry per job (sample 0, table
        0)
+   * - 8
+     - ``ref_bad``
+     - a reference of a backward job's unique row is ``G`` or above
+     - the row is not updated (see Skipped rows)
+   * - 9
+     - ``row_order``
+     - a unique row is not above the previous entry of its array
+     - the row is not updated
+   * - 10
+     - ``target_fmt``
+     - a backward job's target row has the INT8 format
+     - the row is not updated
+   * - 11
+     - ``stride_short``
+     - a backward job's target row's range has a stride below the row's lines
+     - the row is not updated
+   * - 12
+     - ``wr_resp``
+     - a table-port write response is SLVERR or DECERR
+     - job completes with the error, one log entry per failing write, the
+       row's contents unknown
+
+In a backward job, ``bag_bad``, ``csr_resp``, ``row_addr``, ``row_resp``
+and ``ecc_uncorr`` keep their meaning for the row's own reads and skip the
+row instead of poisoning a vector (see Skipped rows).
 
 Corrected ECC errors, refused register writes and load-port errors are not
 logged. Load-port errors are reported in the load port's responses.
@@ -1327,3 +1714,22 @@ Concurrent requests
      - all are counted; order between sources is free
    * - interrupt set and W1C clear in one cycle
      - the bit stays set
+   * - a backward job and the jobs before and after it
+     - the backward job reads no row before every earlier job has completed,
+       and the next job reads no row before it has completed; table lists
+       and arrays may be read meanwhile
+   * - the state line read for one unique row and the state write of
+       another row to the same line
+     - order free; the two touch different bytes, so both rows see the
+       state before the job
+   * - a unique row listed twice in one table's array
+     - the second entry fails ``row_order`` and is skipped
+   * - two tables of one backward job sharing storage, or gradient or state
+       arrays overlapping a table
+     - not allowed; the outcome for the rows concerned is undefined
+   * - load-port write to the tier during a backward job
+     - not allowed; the outcome for the job's on-chip rows is undefined
+   * - load-port read or forward row read of a row that a backward job
+       updates
+     - a forward job cannot overlap it; a load read sees old or new data per
+       line, order free
