@@ -286,7 +286,8 @@ ignores them.
 
 A 48-bit address field occupies the whole of its lower word and bits 15:0 of
 its upper word. Bits 20 to 22 and words 10 and 11 hold the fields of backward
-jobs (see Backward jobs) and are written as zero for a forward job.
+jobs (see Backward jobs). A forward job has ``kind`` = 0, and the engine
+ignores its bits 21 and 22 and words 10 and 11.
 
 Table list
 ----------
@@ -791,7 +792,9 @@ Walk
 
 A backward job walks its tables in table-list order and, within a table, the
 unique rows in array order. A unique row with ``n`` = 0 is passed over: it is
-neither read nor written, and this is not an error. Every other unique row is
+neither read nor written, and this is not an error, also when its ``rows[u]``
+entry came with an error response. When ``offsets[u]`` or ``offsets[u+1]``
+came with an error response, ``n`` is unknown and the row is skipped. Every other unique row is
 checked (see Skipped rows) and, if it passes, becomes one bag of the job. The
 engine reads its target row (the row to update, located through the job's
 map copy as a forward index is), for Adagrad the 64-byte line of the state
@@ -906,7 +909,7 @@ that applies.
      - a beat carrying ``rows[u]``, ``offsets[u]`` or ``offsets[u+1]`` has a
        response other than OKAY
    * - ``bag_bad``
-     - ``offsets[u+1] < offsets[u]``
+     - ``offsets[u+1] < offsets[u]``, or ``n`` above 16,777,215
    * - ``row_order``
      - ``u`` > 0 and ``rows[u] <= rows[u-1]``, where ``rows[u-1]`` is the
        previous entry of the array, whatever its own outcome, and came
