@@ -100,6 +100,7 @@ package msm_pkg;
   localparam logic [31:0] FP32_ONE = 32'h3F80_0000;
   localparam int FP_ADD_STAGES = 3;
   localparam int FP_MUL_STAGES = 2;
+  localparam int OPT_STEP_STAGES = 38;
 
   typedef enum logic [1:0] {
     FMT_FP32 = 2'd0,

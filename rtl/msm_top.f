@@ -7,6 +7,10 @@ rtl/common/msm_lead_zeros.sv
 rtl/msm_fp32_add.sv
 rtl/msm_fp32_mul.sv
 rtl/msm_fp_unpack.sv
+rtl/msm_fp_pack.sv
+rtl/msm_fp32_sqrt.sv
+rtl/msm_fp32_div.sv
+rtl/msm_optim_step.sv
 rtl/msm_regs_access.sv
 rtl/msm_regs_ring.sv
 rtl/msm_regs_map.sv
