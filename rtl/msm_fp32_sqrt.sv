@@ -109,7 +109,7 @@ module msm_fp32_sqrt
 
   // stages 1 to STEPS-1: one radix-4 digit each
   for (genvar step = 1; step < STEPS; step++) begin : g_step
-    logic [ROOT_W-1:0] root;
+    logic [ ROOT_W-1:0] root;
     logic [TRIAL_W-1:0] trial;
     logic [TRIAL_W-1:0] less_one;
     logic [TRIAL_W-1:0] less_two;

@@ -24,14 +24,14 @@ module msm_fp_pack
   logic sign;
   logic [EXP_W-1:0] value_exp;
   logic [FRAC_W-1:0] value_frac;
-  logic nan;
-  logic inf;
+  logic value_nan;
+  logic value_inf;
 
   assign sign = i_value[31];
   assign value_exp = i_value[30:23];
   assign value_frac = i_value[22:0];
-  assign nan = value_exp == EXP_MAX && value_frac != '0;
-  assign inf = value_exp == EXP_MAX && value_frac == '0;
+  assign value_nan = value_exp == EXP_MAX && value_frac != '0;
+  assign value_inf = value_exp == EXP_MAX && value_frac == '0;
 
   // bfloat16: drop the low half, a carry out of the fraction raises the
   // exponent and can reach infinity
@@ -39,7 +39,7 @@ module msm_fp_pack
   logic [15:0] bf16;
 
   assign bf16_round_up = i_value[15] && (i_value[14:0] != '0 || i_value[16]);
-  assign bf16 = nan ? BF16_QNAN : i_value[31:16] + 16'(bf16_round_up);
+  assign bf16 = value_nan ? BF16_QNAN : i_value[31:16] + 16'(bf16_round_up);
 
   // half precision: normal results keep the top ten fraction bits; below
   // the normal range the significand is shifted right into the subnormal field
@@ -79,13 +79,13 @@ module msm_fp_pack
     end
   end
 
-  assign half_round_up = half_guard && (half_sticky || half_frac[0]);
+  assign half_round_up  = half_guard && (half_sticky || half_frac[0]);
   assign half_magnitude = {half_exp, half_frac} + 15'(half_round_up);
 
   always_comb begin
-    if (nan) begin
+    if (value_nan) begin
       fp16 = FP16_QNAN;
-    end else if (inf || overflow) begin
+    end else if (value_inf || overflow) begin
       fp16 = {sign, HALF_EXP_W'(HALF_EXP_INF), HALF_FRAC_W'(0)};
     end else begin
       fp16 = {sign, half_magnitude};

@@ -3,20 +3,20 @@ module msm_optim_step
 #(
     parameter int SIDE_W = 1
 ) (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
-    input  logic              i_valid,
-    input  optim_e            i_optim,
-    input  logic [      31:0] i_q,
-    input  logic [      31:0] i_state,
-    input  logic [      31:0] i_recip,
-    input  logic [      31:0] i_lr,
-    input  logic [      31:0] i_eps,
-    input  logic [SIDE_W-1:0] i_side,
-    output logic              o_valid,
-    output logic [SIDE_W-1:0] o_side,
-    output logic [      31:0] o_state,
-    output logic [      31:0] o_rate
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    input  logic                i_valid,
+    input  optim_e              i_optim,
+    input  logic   [      31:0] i_q,
+    input  logic   [      31:0] i_state,
+    input  logic   [      31:0] i_recip,
+    input  logic   [      31:0] i_lr,
+    input  logic   [      31:0] i_eps,
+    input  logic   [SIDE_W-1:0] i_side,
+    output logic                o_valid,
+    output logic   [SIDE_W-1:0] o_side,
+    output logic   [      31:0] o_state,
+    output logic   [      31:0] o_rate
 );
 
   localparam int SQRT_STAGES = 14;
@@ -51,8 +51,8 @@ module msm_optim_step
       eps_pipe_r[k] <= eps_pipe_r[k-1];
     end
     for (int k = 1; k < RATE_AT; k++) begin
-      lr_pipe_r[k] <= lr_pipe_r[k-1];
-      sgd_pipe_r[k] <= sgd_pipe_r[k-1];
+      lr_pipe_r[k]   <= lr_pipe_r[k-1];
+      sgd_pipe_r[k]  <= sgd_pipe_r[k-1];
       side_pipe_r[k] <= side_pipe_r[k-1];
     end
   end
@@ -150,14 +150,18 @@ module msm_optim_step
   end
 
   a_inputs_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> !$isunknown({i_optim, i_state, i_lr}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(
+      {i_optim, i_state, i_lr}
+  ));
   a_adagrad_inputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && i_optim == OPT_ADAGRAD |-> !$isunknown({i_q, i_recip, i_eps}));
+    i_valid && i_optim == OPT_ADAGRAD |-> !$isunknown(
+      {i_q, i_recip, i_eps}
+  ));
   a_outputs_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> !$isunknown({o_state, o_rate}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(
+      {o_state, o_rate}
+  ));
   a_reset_clears :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_valid);
 `endif

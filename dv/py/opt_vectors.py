@@ -349,7 +349,8 @@ def div_operands(rng, count):
                  (0x00000001, 0x40000000, "underflow"), (0x00000001, 0x40400000, "underflow"),
                  (0x00000001, 0x3FC00000, "underflow"), (MIN_NORMAL, 0x3F800001, "min_normal"),
                  (MIN_NORMAL, 0x3F7FFFFF, "min_normal"), (0x00000003, 0x40000000, "tie"),
-                 (0x00FFFFFF, 0x40000000, "min_normal_tie"), (0x80FFFFFF, 0x40000000, "min_normal_tie"),
+                 (0x00FFFFFF, 0x40000000, "min_normal_tie"),
+                 (0x80FFFFFF, 0x40000000, "min_normal_tie"),
                  (0x00FFFFFF, 0x40000001, "min_normal"), (0x00FFFFFF, 0x3FFFFFFF, "min_normal")]
 
     counts = mode_counts(rng, count, {
@@ -564,7 +565,8 @@ def pack_operands(rng, count):
                                 (rng.integers(0, 1 << 10, n - n // 2) << 13) | 0x1000)])
     add("near_tie", base.astype(np.int64) + rng.choice([-2, -1, 1, 2], n))
     n = counts["fp16_top"]
-    add("fp16_top", bits(signs(n), rng.integers(141, 144, n), MANT_MASK - rng.integers(0, 1 << 14, n)))
+    add("fp16_top",
+        bits(signs(n), rng.integers(141, 144, n), MANT_MASK - rng.integers(0, 1 << 14, n)))
     n = counts["bf16_top"]
     add("bf16_top", bits(signs(n), 254, MANT_MASK - rng.integers(0, 1 << 16, n)))
     n = counts["fp32_subnormal"]

@@ -32,9 +32,8 @@ fpu-test: $(FPU_VECTORS) $(FPU_BIN)
 	$(FPU_BIN) $(FPU_VECTORS) +verilator+rand+reset+2 +verilator+seed+$(FPU_SEED)
 	$(FPU_BIN) $(FPU_VECTORS) --stall --seed $(FPU_SEED) +verilator+rand+reset+2 +verilator+seed+$(FPU_SEED)
 
-# Square root, division, half-precision pack and optimizer step against
-# SoftFloat and NumPy vectors. A vector file's name carries its unit, seed
-# and count, for example opt_div_s1_r1000000.txt.
+# square root, division, pack and optimizer step vectors, each file named by
+# its unit, seed and count (opt_div_s1_r1000000.txt)
 FPU_OPT_RANDOM  ?= 1000000
 FPU_OPT_STEPS   ?= 200000
 FPU_OPT_FILE     = $(FPU_BUILD)/opt_$(1)_s$(FPU_SEED)_r$(2).txt
@@ -53,7 +52,8 @@ fpu-opt-vectors: $(FPU_OPT_VECTORS)
 
 $(FPU_BUILD)/opt_%.txt: dv/py/opt_vectors.py
 	@mkdir -p $(FPU_BUILD)
-	$(PYTHON) dv/py/opt_vectors.py $(word 1,$(subst _, ,$*)) --seed $(patsubst s%,%,$(word 2,$(subst _, ,$*))) \
+	$(PYTHON) dv/py/opt_vectors.py $(word 1,$(subst _, ,$*)) \
+	  --seed $(patsubst s%,%,$(word 2,$(subst _, ,$*))) \
 	  --random $(patsubst r%,%,$(word 3,$(subst _, ,$*))) -o $@
 
 $(FPU_OPT_BIN): $(FPU_OPT_RTL) $(FPU_DIR)/opt_tb.cpp

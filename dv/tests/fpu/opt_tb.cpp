@@ -273,7 +273,8 @@ int main(int argc, char** argv) {
     bool sqrt_en = !stall();
     int sqrt_index = sqrt_lane.offer();
     top->i_sqrt_en = sqrt_en;
-    top->i_sqrt_a = !sqrt_en ? random_word() : sqrt_index >= 0 ? sqrt_vectors[sqrt_index].field[0] : 0;
+    top->i_sqrt_a =
+        !sqrt_en ? random_word() : sqrt_index >= 0 ? sqrt_vectors[sqrt_index].field[0] : 0;
     bool div_en = !stall();
     int div_index = div_lane.offer();
     top->i_div_en = div_en;
