@@ -85,8 +85,8 @@ module msm_fp32_div
   assign b_norm = b_sig << b_zeros;
 
   // scale is the biased exponent of the result when the quotient's leading
-  // one sits at the top; a result at or below zero is shifted right into the
-  // subnormal range, by the same amount wherever the leading one sits
+  // one sits at the top. A result at or below zero is shifted right into the
+  // subnormal range, by the same amount wherever the leading one sits.
   assign scale = SCALE_W'(a_exp == '0 ? 1 : a_exp) - SCALE_W'(a_zeros)
       - SCALE_W'(b_exp == '0 ? 1 : b_exp) + SCALE_W'(b_zeros) + SCALE_W'(BIAS);
 
@@ -154,8 +154,8 @@ module msm_fp32_div
     logic [TRIAL_W-1:0] rem_next;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // 4R - 3D is a carry-save sum of 4R + 2, ~2D and ~D; the +2 fills the
-    // two zero bits at the bottom of 4R
+    // 4R - 3D is a carry-save sum of 4R + 2, ~2D and ~D. The +2 fills the
+    // two zero bits at the bottom of 4R.
     assign divisor = TRIAL_W'({step_div_r[step-1], 1'b0});
     assign trial = TRIAL_W'({step_rem_r[step-1], 2'b00});
     assign less_one = trial - divisor;

@@ -169,7 +169,7 @@ module msm_fp32_sqrt
     end
   end
 
-  // last stage: round to nearest even; a square root is never a tie
+  // last stage: round to nearest even
   // the leading root bit is always set
   /* verilator lint_off UNUSEDSIGNAL */
   logic [ROOT_W-1:0] root;

@@ -41,7 +41,7 @@ module msm_fp_pack
   assign bf16_round_up = i_value[15] && (i_value[14:0] != '0 || i_value[16]);
   assign bf16 = value_nan ? BF16_QNAN : i_value[31:16] + 16'(bf16_round_up);
 
-  // half precision: normal results keep the top ten fraction bits; below
+  // half precision: normal results keep the top ten fraction bits, and below
   // the normal range the significand is shifted right into the subnormal field
   logic normal;
   logic overflow;
@@ -92,6 +92,7 @@ module msm_fp_pack
     end
   end
 
+  // any format but FP16 selects BF16
   assign o_half = i_fmt == FMT_FP16 ? fp16 : bf16;
 
 endmodule

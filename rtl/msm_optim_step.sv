@@ -30,7 +30,7 @@ module msm_optim_step
   localparam int RATE_AT = DENOM_AT + DIV_STAGES;
   localparam int OUT_AT = RATE_AT + 1;
 
-  // operand delay lines, entry k holds the operand of cycle k+1
+  // operand delay lines, entry k delayed by k+1 cycles
   logic [31:0] state_pipe_r[STATE_AT];
   logic [31:0] eps_pipe_r[ROOT_AT];
   logic [31:0] lr_pipe_r[RATE_AT];
@@ -118,8 +118,8 @@ module msm_optim_step
       .o_quot(rate)
   );
 
-  // SGD keeps the state and takes lr as the rate; the choice of state is
-  // made as soon as a' is known, so only one state word travels on
+  // SGD keeps the state and takes lr as the rate. The state is chosen as
+  // soon as a' is known, so only one state word travels on.
   logic [31:0] state_next_pipe_r[OUT_AT-STATE_AT];
 
   always_ff @(posedge i_clk) begin
