@@ -9,6 +9,9 @@ module msm_reducer
     output logic   o_pb_valid,
     input  logic   i_pb_ready,
     output pbeat_t o_pb,
+    output logic   o_tb_valid,
+    input  logic   i_tb_ready,
+    output tbeat_t o_tb,
     output logic   o_busy,
     output logic   o_idle
 );
@@ -49,18 +52,24 @@ module msm_reducer
   logic                  new_bag;
   logic                  beat_bank;
   logic                  accept;
+  logic                  accept_row;
   logic                  is_quant;
+  logic                  is_staged;
+  logic                  unpack_hold;
   logic                  replay_r;
   logic                  done_valid;
   logic                  done_bank;
   logic                  release_bank;
   logic                  cmb_bank;
 
-  assign new_bag   = in_beat.meta.ord == '0 && in_beat.beat == '0;
-  assign beat_bank = new_bag ? !acc_bank_r : acc_bank_r;
-  assign in_ready  = !replay_r && (!new_bag || !bank_busy_r[!acc_bank_r]);
-  assign accept    = in_valid && in_ready;
-  assign is_quant  = in_beat.meta.fmt == FMT_INT8;
+  // target rows and state lines bypass the accumulator and make no partial
+  assign is_staged  = in_beat.meta.kind == ROW_TARGET || in_beat.meta.kind == ROW_STATE;
+  assign new_bag    = !is_staged && in_beat.meta.ord == '0 && in_beat.beat == '0;
+  assign beat_bank  = new_bag ? !acc_bank_r : acc_bank_r;
+  assign in_ready   = !replay_r && !unpack_hold && (!new_bag || !bank_busy_r[!acc_bank_r]);
+  assign accept     = in_valid && in_ready;
+  assign accept_row = accept && !is_staged;
+  assign is_quant   = in_beat.meta.fmt == FMT_INT8 && !is_staged;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -88,7 +97,7 @@ module msm_reducer
 
   // bag record per bank
   always_ff @(posedge i_clk) begin
-    if (accept) begin
+    if (accept_row) begin
       if (new_bag) begin
         bank_bag_r[beat_bank]     <= in_beat.meta.bag;
         bank_dim_r[beat_bank]     <= in_beat.meta.dim;
@@ -162,58 +171,79 @@ module msm_reducer
   end
 
   // unpack stage
-  logic                    unpack_load;
-  logic                    unpack_valid_r;
-  fmt_e                    unpack_fmt_r;
-  logic      [  DIM_W-1:0] unpack_dim_r;
-  logic      [GROUP_W-1:0] unpack_group_r;
-  logic                    unpack_half_r;
-  logic      [        1:0] unpack_part_r;
-  logic                    unpack_first_r;
-  logic                    unpack_bank_r;
-  logic                    unpack_last_r;
-  logic      [       31:0] unpack_weight_r;
-  logic      [       15:0] unpack_scale_r;
-  logic      [       31:0] unpack_bias_r;
-  logic      [RBEAT_W-1:0] unpack_data_r;
+  logic                        unpack_load;
+  logic                        unpack_valid_r;
+  fmt_e                        unpack_fmt_r;
+  logic      [      DIM_W-1:0] unpack_dim_r;
+  logic      [    GROUP_W-1:0] unpack_group_r;
+  logic                        unpack_half_r;
+  logic      [            1:0] unpack_part_r;
+  logic                        unpack_first_r;
+  logic                        unpack_bank_r;
+  logic                        unpack_last_r;
+  logic      [           31:0] unpack_weight_r;
+  logic      [           15:0] unpack_scale_r;
+  logic      [           31:0] unpack_bias_r;
+  logic      [    RBEAT_W-1:0] unpack_data_r;
+  logic                        unpack_staged_r;
+  logic                        unpack_state_r;
+  logic      [ BAG_SLOT_W-1:0] unpack_bag_r;
+  logic      [RBEAT_IDX_W-1:0] unpack_beat_r;
+  logic                        unpack_beat_last_r;
+  logic                        unpack_poison_r;
+  logic                        staged_poison_r;
+  logic                        staged_poison;
   // the bag number and last flag reach the bank record and sideband directly
   /* verilator lint_off UNUSEDSIGNAL */
-  row_meta_t               load_meta;
+  row_meta_t                   load_meta;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unpack_load = replay_r || (accept && !is_quant);
-  assign load_meta   = replay_r ? replay_meta_r : in_beat.meta;
+  assign unpack_load   = replay_r || (accept && !is_quant);
+  assign load_meta     = replay_r ? replay_meta_r : in_beat.meta;
+  assign staged_poison = (in_beat.beat != '0 && staged_poison_r) || in_beat.err != '0;
 
+  // a staged beat waits here while the staging refuses it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      unpack_valid_r <= 1'b0;
+      unpack_valid_r  <= 1'b0;
+      staged_poison_r <= 1'b0;
     end else begin
-      unpack_valid_r <= unpack_load;
+      unpack_valid_r <= unpack_load || unpack_hold;
+      if (accept && is_staged) begin
+        staged_poison_r <= staged_poison;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (unpack_load) begin
-      unpack_fmt_r    <= load_meta.fmt;
-      unpack_dim_r    <= load_meta.dim;
-      unpack_part_r   <= load_meta.ord[1:0];
-      unpack_first_r  <= load_meta.ord < ORD_W'(SLOTS);
-      unpack_weight_r <= load_meta.weighted ? load_meta.weight : FP32_ONE;
-      unpack_scale_r  <= quant_scale_r;
+      unpack_fmt_r       <= load_meta.fmt;
+      unpack_dim_r       <= load_meta.dim;
+      unpack_part_r      <= load_meta.ord[1:0];
+      unpack_first_r     <= load_meta.ord < ORD_W'(SLOTS);
+      unpack_weight_r    <= load_meta.weighted ? load_meta.weight : FP32_ONE;
+      unpack_scale_r     <= quant_scale_r;
+      unpack_state_r     <= in_beat.meta.kind == ROW_STATE;
+      unpack_bag_r       <= in_beat.meta.bag;
+      unpack_beat_r      <= in_beat.beat;
+      unpack_beat_last_r <= in_beat.beat_last;
+      unpack_poison_r    <= staged_poison;
       if (replay_r) begin
-        unpack_group_r <= replay_group_r;
-        unpack_half_r  <= 1'b0;
-        unpack_bank_r  <= replay_bank_r;
-        unpack_last_r  <= replay_meta_r.last && replay_last;
-        unpack_bias_r  <= quant_bias_r;
-        unpack_data_r  <= RBEAT_W'(replay_line);
+        unpack_staged_r <= 1'b0;
+        unpack_group_r  <= replay_group_r;
+        unpack_half_r   <= 1'b0;
+        unpack_bank_r   <= replay_bank_r;
+        unpack_last_r   <= replay_meta_r.last && replay_last;
+        unpack_bias_r   <= quant_bias_r;
+        unpack_data_r   <= RBEAT_W'(replay_line);
       end else begin
-        unpack_group_r <= in_beat.meta.fmt == FMT_FP32 ? in_beat.beat[2:1] : in_beat.beat[1:0];
-        unpack_half_r  <= in_beat.beat[0];
-        unpack_bank_r  <= beat_bank;
-        unpack_last_r  <= in_beat.meta.last && in_beat.beat_last;
-        unpack_bias_r  <= {1'b1, 31'd0};
-        unpack_data_r  <= in_beat.data;
+        unpack_staged_r <= is_staged;
+        unpack_group_r  <= in_beat.meta.fmt == FMT_FP32 ? in_beat.beat[2:1] : in_beat.beat[1:0];
+        unpack_half_r   <= in_beat.beat[0];
+        unpack_bank_r   <= beat_bank;
+        unpack_last_r   <= in_beat.meta.last && in_beat.beat_last;
+        unpack_bias_r   <= {1'b1, 31'd0};
+        unpack_data_r   <= in_beat.data;
       end
     end
   end
@@ -223,6 +253,7 @@ module msm_reducer
   logic [DIM_W:0]    lane_limit;
   logic [LANES-1:0]  lane_valid;
   logic [ROW_W-1:0]  element;
+  logic [ROW_W-1:0]  lane_value;
   logic [ROW_W-1:0]  lane_bias;
   logic [SLOTS-1:0]  chunk_en;
   logic [SLOT_W-1:0] slot_value[SLOTS];
@@ -254,7 +285,8 @@ module msm_reducer
         .o_value(value)
     );
 
-    assign element[lane*32+:32]   = lane_valid[lane] ? value : '0;
+    assign lane_value[lane*32+:32] = value;
+    assign element[lane*32+:32] = lane_valid[lane] ? value : '0;
     assign lane_bias[lane*32+:32] = lane_valid[lane] ? unpack_bias_r : {1'b1, 31'd0};
   end
 
@@ -270,6 +302,56 @@ module msm_reducer
     assign slot_bias[slot] = lane_bias[chunk*SLOT_W+:SLOT_W];
     assign slot_en[slot] = chunk_en[chunk];
   end
+
+  // Staged beats keep the reducer's input order, with an FP32 beat in the low
+  // 32 lanes. Lanes past the row read +0.0.
+  logic   [  DIM_W:0] stage_limit;
+  logic   [LANES-1:0] stage_lane_valid;
+  logic   [ROW_W-1:0] stage_data;
+  logic               tb_valid_r;
+  tbeat_t             tb_r;
+  logic               tb_load;
+
+  assign stage_limit = lane_limit - (DIM_W + 1)'({unpack_fmt_r == FMT_FP32 && unpack_half_r, 5'd0});
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_stage_lane
+    assign stage_lane_valid[lane] = $signed(
+        stage_limit
+    ) > $signed(
+        (DIM_W + 1)'(lane)
+    ) && (lane < LANES / 2 || unpack_fmt_r != FMT_FP32);
+    assign stage_data[lane*32+:32] = stage_lane_valid[lane] ? lane_value[lane*32+:32] : '0;
+  end
+
+  assign unpack_hold = unpack_valid_r && unpack_staged_r && tb_valid_r && !i_tb_ready;
+  assign tb_load     = unpack_valid_r && unpack_staged_r && !unpack_hold;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tb_valid_r <= 1'b0;
+    end else if (tb_load) begin
+      tb_valid_r <= 1'b1;
+    end else if (i_tb_ready) begin
+      tb_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (tb_load) begin
+      tb_r <= '{
+          bag: unpack_bag_r,
+          state: unpack_state_r,
+          fmt: unpack_fmt_r,
+          beat: unpack_beat_r,
+          beat_last: unpack_beat_last_r,
+          poison: unpack_poison_r,
+          data: stage_data
+      };
+    end
+  end
+
+  assign o_tb_valid = tb_valid_r;
+  assign o_tb       = tb_r;
 
   // bias add, then weight multiply; other formats add -0.0 and multiply by
   // 1.0, both exact, so every row sees the same latency
@@ -298,7 +380,7 @@ module msm_reducer
         side_r[stage].valid <= 1'b0;
       end
     end else begin
-      bias_side_r.valid <= unpack_valid_r;
+      bias_side_r.valid <= unpack_valid_r && !unpack_staged_r;
       side_r[0].valid   <= bias_side_r.valid;
       for (int stage = 1; stage < SIDE_STAGES; stage++) begin
         side_r[stage].valid <= side_r[stage-1].valid;
@@ -416,8 +498,12 @@ module msm_reducer
   );
 
   // status
-  assign o_busy  = bank_busy_r != '0;
-  assign o_idle  = !in_valid && !replay_r && bank_busy_r == '0 && accum_idle && combine_idle;
+  logic staged_busy;
+
+  assign staged_busy = (unpack_valid_r && unpack_staged_r) || tb_valid_r;
+  assign o_busy = bank_busy_r != '0 || staged_busy;
+  assign o_idle      = !in_valid && !replay_r && bank_busy_r == '0 && !staged_busy && accum_idle
+      && combine_idle;
 
 `ifndef SYNTHESIS
   logic [      ORD_W-1:0] expect_ord_r;
@@ -429,9 +515,23 @@ module msm_reducer
       expect_beat_r <= '0;
     end else if (accept) begin
       expect_beat_r <= in_beat.beat_last ? '0 : expect_beat_r + 1'b1;
-      if (in_beat.beat_last) begin
+      if (in_beat.beat_last && !is_staged) begin
         expect_ord_r <= in_beat.meta.last ? '0 : expect_ord_r + 1'b1;
       end
+    end
+  end
+
+  // staged beats taken in and handed out
+  logic [31:0] staged_in_r;
+  logic [31:0] staged_out_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      staged_in_r  <= '0;
+      staged_out_r <= '0;
+    end else begin
+      staged_in_r  <= staged_in_r + 32'(accept && is_staged);
+      staged_out_r <= staged_out_r + 32'(o_tb_valid && i_tb_ready);
     end
   end
 
@@ -445,9 +545,26 @@ module msm_reducer
     o_pb_valid && !i_pb_ready |=> o_pb_valid && $stable(
       o_pb
   ));
+  a_tb_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tb_valid && !i_tb_ready |=> o_tb_valid && $stable(
+      o_tb
+  ));
   a_beat_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept |-> in_beat.beat == expect_beat_r && in_beat.meta.ord == expect_ord_r);
+    accept && !is_staged |-> in_beat.beat == expect_beat_r && in_beat.meta.ord == expect_ord_r);
+  a_staged_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept && is_staged |-> in_beat.beat == expect_beat_r && expect_ord_r == '0
+        && in_beat.meta.ord == '0 && !in_beat.meta.last && in_beat.meta.fmt != FMT_INT8);
+  a_staged_not_accumulated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    unpack_valid_r && unpack_staged_r |=> !bias_side_r.valid);
+  a_staged_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    staged_in_r - staged_out_r == 32'(unpack_valid_r && unpack_staged_r) + 32'(tb_valid_r));
+  a_hold_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unpack_hold |-> !replay_r && !accept);
   a_row_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     accept && in_beat.beat_last |->

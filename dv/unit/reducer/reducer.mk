@@ -1,0 +1,22 @@
+# reducer unit testbench: targets, state lines and gradient rows with the staging shut for long stretches
+REDUCER_DIR    := dv/unit/reducer
+REDUCER_BUILD  ?= $(BUILD)/reducer
+REDUCER_SEEDS  ?= 1 2 3
+REDUCER_RTL    := rtl/msm_pkg.sv $(wildcard rtl/common/*.sv) $(wildcard rtl/macros/*.sv) \
+                  rtl/msm_fp32_add.sv rtl/msm_fp32_mul.sv rtl/msm_fp_unpack.sv $(wildcard rtl/msm_reducer*.sv)
+REDUCER_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl \
+                  --x-assign unique --x-initial unique -O2 --top-module tb_reducer
+
+.PHONY: reducer-test
+
+$(REDUCER_BUILD)/Vtb_reducer: $(REDUCER_RTL) $(REDUCER_DIR)/tb_reducer.sv $(REDUCER_DIR)/reducer.mk
+	mkdir -p $(REDUCER_BUILD)
+	verilator $(REDUCER_VFLAGS) -Mdir $(REDUCER_BUILD) -o Vtb_reducer $(REDUCER_RTL) \
+	  $(REDUCER_DIR)/tb_reducer.sv >$(REDUCER_BUILD)/build.log 2>&1 || (tail -20 $(REDUCER_BUILD)/build.log; exit 1)
+	rm -f $(REDUCER_BUILD)/*.gch
+
+reducer-test: $(REDUCER_BUILD)/Vtb_reducer
+	set -e; for seed in $(REDUCER_SEEDS); do \
+	  echo "reducer seed $$seed"; \
+	  $(REDUCER_BUILD)/Vtb_reducer +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2; \
+	done
