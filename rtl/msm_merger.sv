@@ -17,6 +17,9 @@ module msm_merger
     output logic    o_vb_valid,
     input  logic    i_vb_ready,
     output vbeat_t  o_vb,
+    output logic    o_gb_valid,
+    input  logic    i_gb_ready,
+    output gbeat_t  o_gb,
     output logic    o_slot_free,
     output logic    o_bag_done,
     output logic    o_log_valid,
@@ -41,11 +44,20 @@ module msm_merger
   logic   [ SLOTS-1:0] close_held_r;
   logic                close_accept;
   logic   [SLOT_W-1:0] close_slot;
+  close_t              close_rec;
 
   // slots are the bag number modulo SLOTS
   assign o_close_ready = close_ready_r;
   assign close_accept  = i_close_valid && close_ready_r;
   assign close_slot    = i_close.bag[SLOT_W-1:0];
+
+  // Only whether a path has rows is kept, so the upper count bits of every
+  // record are constant and synthesis drops them.
+  always_comb begin
+    close_rec          = i_close;
+    close_rec.rows_on  = ROW_CNT_W'(i_close.rows_on != '0);
+    close_rec.rows_off = ROW_CNT_W'(i_close.rows_off != '0);
+  end
 
   // path partial heads
   logic   head_valid[PATHS];
@@ -301,6 +313,9 @@ module msm_merger
       .o_vb_valid (o_vb_valid),
       .i_vb_ready (i_vb_ready),
       .o_vb       (o_vb),
+      .o_gb_valid (o_gb_valid),
+      .i_gb_ready (i_gb_ready),
+      .o_gb       (o_gb),
       .o_slot_free(o_slot_free),
       .o_log_valid(o_log_valid),
       .o_log      (o_log),
@@ -375,7 +390,7 @@ module msm_merger
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_rec
     always_ff @(posedge i_clk) begin
       if (close_accept && close_slot == SLOT_W'(slot)) begin
-        rec_r[slot] <= i_close;
+        rec_r[slot] <= close_rec;
       end
     end
   end
@@ -481,8 +496,15 @@ module msm_merger
     accept_wait_r[PATH_ON] <= 4'(ACCEPT_BOUND) && accept_wait_r[PATH_OFF] <= 4'(ACCEPT_BOUND));
   a_slot_free_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slot_free |-> $past(
-      o_vb_valid && i_vb_ready && o_vb.last
+      (o_vb_valid && i_vb_ready && o_vb.last) || (o_gb_valid && i_gb_ready && o_gb.beat_last)
   ));
+  a_gb_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_gb_valid && !i_gb_ready |=> o_gb_valid && $stable(
+      o_gb
+  ));
+  a_one_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_vb_valid && o_gb_valid));
   a_vb_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_vb_valid && !i_vb_ready |=> o_vb_valid && $stable(
@@ -501,6 +523,9 @@ module msm_merger
     close_accept && i_close.rows_off != '0 && i_close.rows_on == '0 && i_close.err == '0);
   c_slots_full :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) &close_held_r);
+  c_backward :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_gb_valid && i_gb_ready && o_gb.beat_last && o_gb.err == '0);
 `endif
 
 endmodule

@@ -27,10 +27,13 @@ module msm_merger_release
     output logic [WORD_ADDR_W-1:0] o_rd_addr,
     input  logic [     WORD_W-1:0] i_rdata   [BANKS],
 
-    // pooled vectors
+    // pooled vectors, and the gradients of backward bags
     output logic    o_vb_valid,
     input  logic    i_vb_ready,
     output vbeat_t  o_vb,
+    output logic    o_gb_valid,
+    input  logic    i_gb_ready,
+    output gbeat_t  o_gb,
     output logic    o_slot_free,
     output logic    o_log_valid,
     output errlog_t o_log,
@@ -56,25 +59,43 @@ module msm_merger_release
     ofmt_e                  ofmt;
     logic                   poison;
     logic [AXI_STRB_W-1:0]  keep_last;
+    logic                   bwd;
+    logic [BAG_SLOT_W-1:0]  bag;
+    err_t                   err;
   } side_t;
 
-  // per-bag constants
-  logic                   poison;
-  logic                   needs_read;
-  logic [PBEAT_IDX_W-1:0] beat_final;
-  logic [      DIM_W-1:0] dim_less;
-  logic [            6:0] last_bytes;
-  logic [ AXI_STRB_W-1:0] keep_last;
-  logic [           31:0] scale;
+  // output queue entry; the tag, poison and last flags stay in the low bits
+  typedef struct packed {
+    logic [WORD_W-1:0]      data;
+    logic [AXI_STRB_W-1:0]  keep;
+    err_t                   err;
+    logic [PBEAT_IDX_W-1:0] beat;
+    logic [BAG_SLOT_W-1:0]  bag;
+    logic                   bwd;
+    logic                   last;
+    logic                   poison;
+    logic [JOB_TAG_W-1:0]   tag;
+  } out_t;
+
+  // per-bag constants; a backward bag leaves as its FP32 sum
+  logic                    poison;
+  logic                    needs_read;
+  ofmt_e                   ofmt;
+  logic  [PBEAT_IDX_W-1:0] beat_final;
+  logic  [      DIM_W-1:0] dim_less;
+  logic  [            6:0] last_bytes;
+  logic  [ AXI_STRB_W-1:0] keep_last;
+  logic  [           31:0] scale;
 
   assign poison = i_err != '0;
   assign needs_read = (i_rec.rows_on != '0 || i_rec.rows_off != '0) && !poison;
   assign dim_less = i_rec.dim - 1'b1;
   assign beat_final = PBEAT_IDX_W'(dim_less >> 4);
-  assign last_bytes = i_rec.ofmt == OFMT_BF16 ? {1'b0, dim_less[4:0], 1'b0} + 7'd2
+  assign ofmt = i_rec.bwd ? OFMT_FP32 : i_rec.ofmt;
+  assign last_bytes = ofmt == OFMT_BF16 ? {1'b0, dim_less[4:0], 1'b0} + 7'd2
       : {1'b0, dim_less[3:0], 2'b00} + 7'd4;
   assign keep_last = last_bytes[6] ? '1 : (AXI_STRB_W'(1) << last_bytes[5:0]) - 1'b1;
-  assign scale = i_rec.pool == POOL_MEAN ? i_recip : FP32_ONE;
+  assign scale = i_rec.pool == POOL_MEAN && !i_rec.bwd ? i_recip : FP32_ONE;
 
   // step sequencer, one partial beat a cycle
   logic [PBEAT_IDX_W-1:0] beat_r;
@@ -107,12 +128,12 @@ module msm_merger_release
     end
   end
 
-  // error log at release
+  // error log at release; the optimizer logs the backward bags
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_log_valid <= 1'b0;
     end else begin
-      o_log_valid <= step_last && poison;
+      o_log_valid <= step_last && poison && !i_rec.bwd;
     end
   end
 
@@ -139,9 +160,12 @@ module msm_merger_release
     read_side_r.beat      <= beat_r;
     read_side_r.last      <= beat_r == beat_final;
     read_side_r.tag       <= i_rec.tag;
-    read_side_r.ofmt      <= i_rec.ofmt;
+    read_side_r.ofmt      <= ofmt;
     read_side_r.poison    <= poison;
     read_side_r.keep_last <= keep_last;
+    read_side_r.bwd       <= i_rec.bwd;
+    read_side_r.bag       <= i_rec.bag;
+    read_side_r.err       <= i_err;
   end
 
   logic [31:0] read_scale_r;
@@ -178,6 +202,9 @@ module msm_merger_release
     mul_side_r[0].ofmt      <= read_side_r.ofmt;
     mul_side_r[0].poison    <= read_side_r.poison;
     mul_side_r[0].keep_last <= read_side_r.keep_last;
+    mul_side_r[0].bwd       <= read_side_r.bwd;
+    mul_side_r[0].bag       <= read_side_r.bag;
+    mul_side_r[0].err       <= read_side_r.err;
     for (int stage = 1; stage <= MUL_STAGES; stage++) begin
       mul_side_r[stage].read      <= mul_side_r[stage-1].read;
       mul_side_r[stage].bank      <= mul_side_r[stage-1].bank;
@@ -187,6 +214,9 @@ module msm_merger_release
       mul_side_r[stage].ofmt      <= mul_side_r[stage-1].ofmt;
       mul_side_r[stage].poison    <= mul_side_r[stage-1].poison;
       mul_side_r[stage].keep_last <= mul_side_r[stage-1].keep_last;
+      mul_side_r[stage].bwd       <= mul_side_r[stage-1].bwd;
+      mul_side_r[stage].bag       <= mul_side_r[stage-1].bag;
+      mul_side_r[stage].err       <= mul_side_r[stage-1].err;
     end
     operand_r       <= read_side_r.read ? i_rdata[read_side_r.bank] : '0;
     operand_scale_r <= read_scale_r;
@@ -205,13 +235,16 @@ module msm_merger_release
   // output format; two partial beats make one BF16 beat
   // read and bank are spent by the operand stage
   /* verilator lint_off UNUSEDSIGNAL */
-  side_t               pack_side;
+  side_t              pack_side;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic   [HALF_W-1:0] bf16;
-  logic   [HALF_W-1:0] bf16_low_r;
-  logic                push;
-  vbeat_t              push_beat;
-  logic                push_ready;
+  logic  [HALF_W-1:0] bf16;
+  logic  [HALF_W-1:0] bf16_low_r;
+  logic               push;
+  out_t               push_beat;
+  logic               push_ready;
+  logic               pop_valid;
+  logic               pop_ready;
+  out_t               pop_beat;
 
   assign pack_side  = mul_side_r[MUL_STAGES];
   assign pack_valid = pack_side.valid;
@@ -245,6 +278,10 @@ module msm_merger_release
     push_beat.tag    = pack_side.tag;
     push_beat.poison = pack_side.poison;
     push_beat.last   = pack_side.last;
+    push_beat.bwd    = pack_side.bwd;
+    push_beat.bag    = pack_side.bag;
+    push_beat.beat   = pack_side.beat;
+    push_beat.err    = pack_side.err;
     push_beat.keep   = beat_keep;
     if (pack_side.ofmt == OFMT_FP32) begin
       push        = pack_valid;
@@ -257,7 +294,7 @@ module msm_merger_release
   end
 
   msm_fifo #(
-      .WIDTH($bits(vbeat_t)),
+      .WIDTH($bits(out_t)),
       .DEPTH(FIFO_DEPTH)
   ) u_out_fifo (
       .i_clk       (i_clk),
@@ -265,11 +302,32 @@ module msm_merger_release
       .i_push_valid(push),
       .o_push_ready(push_ready),
       .i_push_data (push_beat),
-      .o_pop_valid (o_vb_valid),
-      .i_pop_ready (i_vb_ready),
-      .o_pop_data  (o_vb),
+      .o_pop_valid (pop_valid),
+      .i_pop_ready (pop_ready),
+      .o_pop_data  (pop_beat),
       .o_count     (fifo_count)
   );
+
+  // backward bags go to the optimizer, the rest to the output stage
+  assign o_vb_valid = pop_valid && !pop_beat.bwd;
+  assign o_gb_valid = pop_valid && pop_beat.bwd;
+  assign pop_ready = pop_beat.bwd ? i_gb_ready : i_vb_ready;
+
+  assign o_vb = '{
+          data: pop_beat.data,
+          keep: pop_beat.keep,
+          last: pop_beat.last,
+          poison: pop_beat.poison,
+          tag: pop_beat.tag
+      };
+
+  assign o_gb = '{
+          bag: pop_beat.bag,
+          beat: pop_beat.beat,
+          beat_last: pop_beat.last,
+          err: pop_beat.err,
+          data: pop_beat.data
+      };
 
   // slot credit, a cycle after the last beat is taken
   logic slot_free_r;
@@ -278,12 +336,12 @@ module msm_merger_release
     if (!i_rst_n) begin
       slot_free_r <= 1'b0;
     end else begin
-      slot_free_r <= o_vb_valid && i_vb_ready && o_vb.last;
+      slot_free_r <= pop_valid && pop_ready && pop_beat.last;
     end
   end
 
   assign o_slot_free = slot_free_r;
-  assign o_idle = flight_r == '0 && !o_vb_valid && !slot_free_r;
+  assign o_idle = flight_r == '0 && !pop_valid && !slot_free_r;
 
 `ifndef SYNTHESIS
   a_push_room :
@@ -295,9 +353,17 @@ module msm_merger_release
     o_vb_valid && !i_vb_ready |=> o_vb_valid && $stable(
       o_vb
   ));
+  a_gb_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_gb_valid && !i_gb_ready |=> o_gb_valid && $stable(
+      o_gb
+  ));
   a_poison_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_vb_valid && o_vb.poison |-> o_vb.data == '0);
+  a_gb_poison_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_gb_valid && o_gb.err != '0 |-> o_gb.data == '0);
 `endif
 
 endmodule

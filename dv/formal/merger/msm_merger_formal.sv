@@ -17,9 +17,11 @@ module msm_merger_formal
     input logic                 i_close_valid,
     input ofmt_e                i_close_ofmt,
     input logic                 i_close_err,
+    input logic                 i_close_bwd,
     input logic [PATHS_MAX-1:0] i_path_valid,
     input logic [PATHS_MAX-1:0] i_path_err,
-    input logic                 i_vb_ready
+    input logic                 i_vb_ready,
+    input logic                 i_gb_ready
 );
 
   localparam int SLOT_W = $clog2(SLOTS);
@@ -39,6 +41,8 @@ module msm_merger_formal
   pbeat_t  path_beat  [PATHS_MAX];
   logic    vb_valid;
   vbeat_t  vb;
+  logic    gb_valid;
+  gbeat_t  gb;
   logic    slot_free;
   logic    bag_done;
   logic    log_valid;
@@ -62,6 +66,9 @@ module msm_merger_formal
       .o_vb_valid   (vb_valid),
       .i_vb_ready   (i_vb_ready),
       .o_vb         (vb),
+      .o_gb_valid   (gb_valid),
+      .i_gb_ready   (i_gb_ready),
+      .o_gb         (gb),
       .o_slot_free  (slot_free),
       .o_bag_done   (bag_done),
       .o_log_valid  (log_valid),
@@ -85,6 +92,7 @@ module msm_merger_formal
   logic [SEQ_W-1:0] freed_seq_r;
   logic [SLOTS-1:0][PATHS_MAX-1:0] has_rows_r;
   logic [SLOTS-1:0][DIM_W-1:0] dim_r;
+  logic [2**SEQ_W-1:0] bwd_r;
   logic [SEQ_W-1:0] in_use;
   logic admit;
   logic close_accept;
@@ -119,6 +127,7 @@ module msm_merger_formal
     close.rows_on  = BAG_LEN_W'(has_rows_r[slot_of(close_seq_r)][0]);
     close.rows_off = BAG_LEN_W'(has_rows_r[slot_of(close_seq_r)][1]);
     close.err      = ERR_W'(i_close_err);
+    close.bwd      = i_close_bwd;
   end
 
   // paths: partials of the bags with rows on the path, in bag order, beats in order,
@@ -171,7 +180,8 @@ module msm_merger_formal
         dim_r[slot_of(admit_seq_r)]          <= i_admit_dim;
       end
       if (close_accept) begin
-        close_seq_r <= close_seq_r + 1'b1;
+        close_seq_r        <= close_seq_r + 1'b1;
+        bwd_r[close_seq_r] <= i_close_bwd;
       end
       if (CREDIT_AT_RELEASE ? u_dut.rel_advance : slot_free) begin
         freed_seq_r <= freed_seq_r + 1'b1;
@@ -242,7 +252,7 @@ module msm_merger_formal
         granted_r[rel_slot] <= '0;
         sent_r[rel_slot]    <= '0;
       end
-      if (vb_valid && i_vb_ready && vb.last) begin
+      if ((vb_valid && i_vb_ready && vb.last) || (gb_valid && i_gb_ready && gb.beat_last)) begin
         out_seq_r <= out_seq_r + 1'b1;
       end
     end
@@ -299,8 +309,10 @@ module msm_merger_formal
   logic ok_read_spacing;
   logic ok_accept;
 
-  // bags leave in admission order, each after its close record
-  assign ok_order = !vb_valid || vb.tag == JOB_TAG_W'(out_seq_r);
+  // bags leave in admission order, each after its close record, a backward bag
+  // towards the optimizer and any other to the output stage
+  assign ok_order = (!vb_valid || (vb.tag == JOB_TAG_W'(out_seq_r) && !bwd_r[out_seq_r]))
+      && (!gb_valid || (gb.bag[SLOT_W-1:0] == slot_of(out_seq_r) && bwd_r[out_seq_r]));
   assign ok_release_order = !rel_step || (slot_of(release_seq_r) == rel_slot
                                           && release_seq_r != close_seq_r);
 
@@ -455,6 +467,7 @@ module msm_merger_formal
                                 || (u_dut.rec_r[slot].rows_on != '0) != has_rows_r[slot][0]
                                 || (u_dut.rec_r[slot].rows_off != '0) != has_rows_r[slot][1]
                                 || u_dut.rec_r[slot].bag[SLOT_W-1:0] != SLOT_W'(slot)
+                                || u_dut.rec_r[slot].bwd != bwd_r[slot_seq[slot]]
                                 || u_dut.rec_r[slot].tag != JOB_TAG_W'(slot_seq[slot]))) begin
         ok_h_records = 1'b0;
       end
@@ -616,6 +629,7 @@ module msm_merger_formal
                              && u_dut.rel_rec_r.bag == u_dut.rec_r[rel_slot].bag
                              && u_dut.rel_rec_r.ofmt == u_dut.rec_r[rel_slot].ofmt
                              && u_dut.rel_rec_r.tag == u_dut.rec_r[rel_slot].tag
+                             && u_dut.rel_rec_r.bwd == u_dut.rec_r[rel_slot].bwd
                              && u_dut.rel_err_r == (u_dut.rec_r[rel_slot].err | u_dut.path_err_r[rel_slot])
                              && COUNT_W'(u_dut.u_release.beat_r) < slot_beats[rel_slot]))
       && (u_dut.rel_ready_r || u_dut.u_release.beat_r == '0)
@@ -646,22 +660,27 @@ module msm_merger_formal
   localparam int PIPE_ITEMS = FP_MUL_STAGES + 2;
   localparam int ITEMS = 5 + PIPE_ITEMS;
   localparam int LAST_BIT = JOB_TAG_W + 1;
+  localparam int BWD_BIT = JOB_TAG_W + 2;
+  localparam int BAG_LSB = JOB_TAG_W + 3;
+  localparam int WORD_TOP = BAG_LSB + SLOT_W - 1;
 
   logic [ITEMS-1:0] item_valid;
   logic [ITEMS-1:0] item_last;
   logic [ITEMS-1:0] item_in_pipe;
   logic [ITEMS-1:0][JOB_TAG_W-1:0] item_tag;
   logic [ITEMS-1:0][PBEAT_IDX_W-1:0] item_beat;
+  logic [ITEMS-1:0] item_bwd;
+  logic [ITEMS-1:0][SLOT_W-1:0] item_bag;
   logic [1:0] out_occ;
   logic out_pend;
   logic [5:0] out_count;
   logic [OUT_PTR_W-1:0] out_rd_ptr;
   logic [OUT_PTR_W-1:0] out_wr_ptr;
   logic [OUT_PTR_W-1:0] out_newest;
-  logic [LAST_BIT:0] out_head;
-  logic [LAST_BIT:0] out_tail;
-  logic [LAST_BIT:0] out_rdata;
-  logic [OUT_DEPTH-1:0][LAST_BIT:0] out_word;
+  logic [WORD_TOP:0] out_head;
+  logic [WORD_TOP:0] out_tail;
+  logic [WORD_TOP:0] out_rdata;
+  logic [OUT_DEPTH-1:0][WORD_TOP:0] out_word;
   logic [OUT_DEPTH-1:0] out_live;
   logic [OUT_DEPTH-1:0] out_linked;
 
@@ -671,16 +690,16 @@ module msm_merger_formal
   assign out_rd_ptr = u_dut.u_release.u_out_fifo.g_ram.rd_ptr_r;
   assign out_wr_ptr = u_dut.u_release.u_out_fifo.g_ram.wr_ptr_r;
   assign out_newest = out_wr_ptr - 1'b1;
-  assign out_head   = u_dut.u_release.u_out_fifo.g_ram.head_r[LAST_BIT:0];
-  assign out_tail   = u_dut.u_release.u_out_fifo.g_ram.tail_r[LAST_BIT:0];
-  assign out_rdata  = u_dut.u_release.u_out_fifo.g_ram.ram_rdata[LAST_BIT:0];
+  assign out_head   = u_dut.u_release.u_out_fifo.g_ram.head_r[WORD_TOP:0];
+  assign out_tail   = u_dut.u_release.u_out_fifo.g_ram.tail_r[WORD_TOP:0];
+  assign out_rdata  = u_dut.u_release.u_out_fifo.g_ram.ram_rdata[WORD_TOP:0];
 
   for (genvar entry = 0; entry < OUT_DEPTH; entry++) begin : g_out_word
     logic [OUT_PTR_W-1:0] age;
 
     assign age = OUT_PTR_W'(entry) - out_rd_ptr;
     assign out_word[entry] =
-        u_dut.u_release.u_out_fifo.g_ram.u_ram.g_macros.g_row[0].g_col[0].g_32x46.u_macro.mem[entry][LAST_BIT:0];
+        u_dut.u_release.u_out_fifo.g_ram.u_ram.g_macros.g_row[0].g_col[0].g_32x46.u_macro.mem[entry][WORD_TOP:0];
     assign out_live[entry] = 6'(age) < out_count;
     assign out_linked[entry] = 6'(age) + 6'd1 < out_count;
   end
@@ -691,21 +710,33 @@ module msm_merger_formal
     item_in_pipe  = '0;
     item_tag      = '0;
     item_beat     = '0;
+    item_bwd      = '0;
+    item_bag      = '0;
     item_valid[0] = out_occ != '0;
     item_tag[0]   = out_head[JOB_TAG_W-1:0];
     item_last[0]  = out_head[LAST_BIT];
+    item_bwd[0]   = out_head[BWD_BIT];
+    item_bag[0]   = out_head[WORD_TOP:BAG_LSB];
     item_valid[1] = out_occ == 2'd2;
     item_tag[1]   = out_tail[JOB_TAG_W-1:0];
     item_last[1]  = out_tail[LAST_BIT];
+    item_bwd[1]   = out_tail[BWD_BIT];
+    item_bag[1]   = out_tail[WORD_TOP:BAG_LSB];
     item_valid[2] = out_pend;
     item_tag[2]   = out_rdata[JOB_TAG_W-1:0];
     item_last[2]  = out_rdata[LAST_BIT];
+    item_bwd[2]   = out_rdata[BWD_BIT];
+    item_bag[2]   = out_rdata[WORD_TOP:BAG_LSB];
     item_valid[3] = out_count != '0;
     item_tag[3]   = out_word[out_rd_ptr][JOB_TAG_W-1:0];
     item_last[3]  = out_word[out_rd_ptr][LAST_BIT];
+    item_bwd[3]   = out_word[out_rd_ptr][BWD_BIT];
+    item_bag[3]   = out_word[out_rd_ptr][WORD_TOP:BAG_LSB];
     item_valid[4] = out_count > 6'd1;
     item_tag[4]   = out_word[out_newest][JOB_TAG_W-1:0];
     item_last[4]  = out_word[out_newest][LAST_BIT];
+    item_bwd[4]   = out_word[out_newest][BWD_BIT];
+    item_bag[4]   = out_word[out_newest][WORD_TOP:BAG_LSB];
     for (int stage = 0; stage < PIPE_ITEMS; stage++) begin
       int item;
       item = 5 + stage;
@@ -715,11 +746,15 @@ module msm_merger_formal
         item_tag[item]   = u_dut.u_release.mul_side_r[FP_MUL_STAGES-stage].tag;
         item_last[item]  = u_dut.u_release.mul_side_r[FP_MUL_STAGES-stage].last;
         item_beat[item]  = u_dut.u_release.mul_side_r[FP_MUL_STAGES-stage].beat;
+        item_bwd[item]   = u_dut.u_release.mul_side_r[FP_MUL_STAGES-stage].bwd;
+        item_bag[item]   = u_dut.u_release.mul_side_r[FP_MUL_STAGES-stage].bag[SLOT_W-1:0];
       end else begin
         item_valid[item] = u_dut.u_release.read_side_r.valid;
         item_tag[item]   = u_dut.u_release.read_side_r.tag;
         item_last[item]  = u_dut.u_release.read_side_r.last;
         item_beat[item]  = u_dut.u_release.read_side_r.beat;
+        item_bwd[item]   = u_dut.u_release.read_side_r.bwd;
+        item_bag[item]   = u_dut.u_release.read_side_r.bag[SLOT_W-1:0];
       end
     end
   end
@@ -753,6 +788,11 @@ module msm_merger_formal
         if (OUT_PTR_W'(entry) != out_newest) ram_lasts = ram_lasts + SEQ_W'(out_word[entry][LAST_BIT]);
       end
       if (out_live[entry] && out_word[entry][JOB_TAG_W-1:SEQ_W] != '0) ok_h_out = 1'b0;
+      if (out_live[entry] && (out_word[entry][BWD_BIT] != bwd_r[out_word[entry][SEQ_W-1:0]]
+                              || out_word[entry][WORD_TOP:BAG_LSB]
+                                 != slot_of(out_word[entry][SEQ_W-1:0]))) begin
+        ok_h_out = 1'b0;
+      end
       if (out_linked[entry] && out_word[(entry+1)%OUT_DEPTH][SEQ_W-1:0]
           != out_word[entry][SEQ_W-1:0] + SEQ_W'(out_word[entry][LAST_BIT])) begin
         ok_h_out = 1'b0;
@@ -763,6 +803,9 @@ module msm_merger_formal
     for (int item = 0; item < ITEMS; item++) begin
       if (item_valid[item]) begin
         if (item_tag[item] != JOB_TAG_W'(expect_seq)) ok_h_out = 1'b0;
+        if (item_bwd[item] != bwd_r[expect_seq] || item_bag[item] != slot_of(expect_seq)) begin
+          ok_h_out = 1'b0;
+        end
         if (item_in_pipe[item]) begin
           in_flight++;
           if (pipe_seen && item_beat[item] != (at_boundary ? '0 : pipe_beat + 1'b1)) ok_h_out = 1'b0;
@@ -803,5 +846,8 @@ module msm_merger_formal
     rel_advance && has_rows_r[rel_slot] == 2'b11 && u_dut.u_release.needs_read);
   c_slot_reused :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) close_accept && close_seq_r == SEQ_W'(SLOTS));
+  c_backward :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    gb_valid && i_gb_ready && gb.beat_last);
 
 endmodule
