@@ -12,6 +12,10 @@ module msm_output
     output logic     o_vb_ready,
     input  vbeat_t   i_vb,
 
+    // backward job finished by the optimizer
+    input logic i_bwd_done_valid,
+    input err_t i_bwd_done_err,
+
     // stream mode
     output logic [AXI_DATA_W-1:0] m_axis_tdata,
     output logic [AXI_STRB_W-1:0] m_axis_tkeep,
@@ -69,9 +73,10 @@ module msm_output
   } asm_state_e;
 
   typedef enum logic [1:0] {
-    RETIRE_NOW    = 2'd0,
-    RETIRE_STREAM = 2'd1,
-    RETIRE_MEMORY = 2'd2
+    RETIRE_NOW      = 2'd0,
+    RETIRE_STREAM   = 2'd1,
+    RETIRE_MEMORY   = 2'd2,
+    RETIRE_BACKWARD = 2'd3
   } retire_kind_e;
 
   typedef struct packed {
@@ -173,6 +178,10 @@ module msm_output
   logic                                  bdone_valid;
   logic                                  bdone_err;
   logic                                  bdone_pop;
+  logic                                  bwd_push_ready;
+  logic                                  bwd_valid;
+  err_t                                  bwd_err;
+  logic                                  bwd_pop;
 
   // retirement
   logic                                  ret_push;
@@ -194,6 +203,7 @@ module msm_output
   logic       [    $clog2(AW_DEPTH+3):0] aw_count;
   logic       [  $clog2(BURSTS_MAX+3):0] trk_count;
   logic       [$clog2(RETIRE_DEPTH+3):0] bdone_count;
+  logic       [$clog2(RETIRE_DEPTH+3):0] bwd_count;
   logic       [$clog2(RETIRE_DEPTH+3):0] ret_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -224,7 +234,7 @@ module msm_output
   );
 
   // assembler
-  assign job_empty   = job.vectors == '0;
+  assign job_empty   = job.vectors == '0 || job.kind == JOB_BWD;
   assign job_start   = asm_state_r == ASM_IDLE && job_valid && !job_empty;
   assign stream_beat = job.omode == OMODE_STREAM;
   assign mem_beat    = job.omode == OMODE_MEMORY;
@@ -357,6 +367,9 @@ module msm_output
     if (asm_state_r == ASM_IDLE && job_valid && job_empty && ret_push_ready) begin
       job_pop  = 1'b1;
       ret_push = 1'b1;
+      if (job.kind == JOB_BWD) begin
+        ret_in.kind = RETIRE_BACKWARD;
+      end
     end else if (asm_state_r == ASM_DATA && vec_end && stream_beat && last_vec_r) begin
       job_pop     = 1'b1;
       ret_push    = 1'b1;
@@ -501,6 +514,23 @@ module msm_output
       .o_count     (bdone_count)
   );
 
+  // Backward completions queue here because the optimizer may finish a job
+  // before its record reaches the head of the retire queue.
+  msm_fifo #(
+      .WIDTH($bits(err_t)),
+      .DEPTH(RETIRE_DEPTH)
+  ) u_bwd_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(i_bwd_done_valid),
+      .o_push_ready(bwd_push_ready),
+      .i_push_data (i_bwd_done_err),
+      .o_pop_valid (bwd_valid),
+      .i_pop_ready (bwd_pop),
+      .o_pop_data  (bwd_err),
+      .o_count     (bwd_count)
+  );
+
   // retirement in job order
   msm_fifo #(
       .WIDTH($bits(retire_t)),
@@ -521,14 +551,16 @@ module msm_output
     ret_fire = 1'b0;
     if (ret_valid) begin
       unique case (ret_head.kind)
-        RETIRE_STREAM: ret_fire = stream_done_r != '0;
-        RETIRE_MEMORY: ret_fire = bdone_valid;
-        default:       ret_fire = 1'b1;
+        RETIRE_STREAM:   ret_fire = stream_done_r != '0;
+        RETIRE_MEMORY:   ret_fire = bdone_valid;
+        RETIRE_BACKWARD: ret_fire = bwd_valid;
+        default:         ret_fire = 1'b1;
       endcase
     end
   end
 
   assign bdone_pop = ret_fire && ret_head.kind == RETIRE_MEMORY;
+  assign bwd_pop   = ret_fire && ret_head.kind == RETIRE_BACKWARD;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -551,9 +583,11 @@ module msm_output
       done_irq_r   <= ret_fire && ret_head.irq_en;
       log_valid_r  <= bdone_pop && bdone_err;
       if (ret_fire) begin
-        done_err_r          <= ret_head.err;
-        done_err_r.out_resp <= ret_head.err.out_resp || (bdone_pop && bdone_err);
-        log_tag_r           <= ret_head.tag;
+        done_err_r <= ret_head.err | (bwd_pop ? bwd_err : '0);
+        if (bdone_pop && bdone_err) begin
+          done_err_r.out_resp <= 1'b1;
+        end
+        log_tag_r <= ret_head.tag;
       end
     end
   end
@@ -570,8 +604,8 @@ module msm_output
   end
 
   assign o_idle = !job_valid && asm_state_r == ASM_IDLE && !ret_valid && !axis_valid
-      && !w_pop_valid && !aw_pop_valid && !trk_valid && !bdone_valid && stream_done_r == '0
-      && !done_valid_r;
+      && !w_pop_valid && !aw_pop_valid && !trk_valid && !bdone_valid && !bwd_valid
+      && stream_done_r == '0 && !done_valid_r;
 
 `ifndef SYNTHESIS
   a_vb_tag :
@@ -581,6 +615,9 @@ module msm_output
     i_jout_valid && !o_jout_ready |=> i_jout_valid && $stable(
       i_jout
   ));
+  a_bwd_no_vectors :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_jout_valid && i_jout.kind == JOB_BWD |-> i_jout.vectors == '0);
   a_vb_stable :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
     i_vb_valid && !o_vb_ready |=> i_vb_valid && $stable(
@@ -603,6 +640,8 @@ module msm_output
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |-> trk_valid);
   a_bdone_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bdone_push |-> bdone_push_ready);
+  a_bwd_done_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bwd_done_valid |-> bwd_push_ready);
   a_w_release_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_rel_r <= WREL_W'(w_count));
   a_stream_done_bound :
