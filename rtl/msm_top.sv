@@ -466,6 +466,9 @@ module msm_top
     .o_idle            (onchip_idle)
   );
 
+  // The optimizer's staging and gradient ports are left open until it is in
+  // the block, so lint is told the empty pins are intended.
+  /* verilator lint_off PINCONNECTEMPTY */
   msm_reducer u_reducer_on (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
@@ -475,6 +478,9 @@ module msm_top
     .o_pb_valid  (on_pb_valid),
     .i_pb_ready  (on_pb_ready),
     .o_pb        (on_pb),
+    .o_tb_valid  (),
+    .i_tb_ready  (1'b1),
+    .o_tb        (),
     .o_busy      (on_busy),
     .o_idle      (on_red_idle)
   );
@@ -488,6 +494,9 @@ module msm_top
     .o_pb_valid  (off_pb_valid),
     .i_pb_ready  (off_pb_ready),
     .o_pb        (off_pb),
+    .o_tb_valid  (),
+    .i_tb_ready  (1'b1),
+    .o_tb        (),
     .o_busy      (off_busy),
     .o_idle      (off_red_idle)
   );
@@ -507,12 +516,17 @@ module msm_top
     .o_vb_valid      (vb_valid),
     .i_vb_ready      (vb_ready),
     .o_vb            (vb),
+    .o_gb_valid      (),
+    .i_gb_ready      (1'b1),
+    .o_gb            (),
     .o_slot_free     (slot_free),
     .o_bag_done      (bag_done),
     .o_log_valid     (mg_log_valid),
     .o_log           (mg_log),
     .o_idle          (merger_idle)
   );
+
+  /* verilator lint_on PINCONNECTEMPTY */
 
   msm_output u_output (
     .i_clk           (i_clk),
@@ -523,6 +537,8 @@ module msm_top
     .i_vb_valid      (vb_valid),
     .o_vb_ready      (vb_ready),
     .i_vb            (vb),
+    .i_bwd_done_valid(1'b0),
+    .i_bwd_done_err  ('0),
     .m_axis_tdata    (m_axis_out_tdata),
     .m_axis_tkeep    (m_axis_out_tkeep),
     .m_axis_tlast    (m_axis_out_tlast),
