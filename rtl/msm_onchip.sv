@@ -47,6 +47,12 @@ module msm_onchip
     output logic                   s_axi_rvalid,
     input  logic                   s_axi_rready,
 
+    // optimizer writes
+    input  logic    i_tw_valid,
+    output logic    o_tw_ready,
+    input  twrite_t i_tw,
+    output logic    o_tw_done,
+
     // ecc events
     output logic [   ECC_EV_W-1:0] o_ecc_corr,
     output logic [   ECC_EV_W-1:0] o_ecc_uncorr,
@@ -62,7 +68,6 @@ module msm_onchip
   localparam int ROB_DEPTH = 16;
   localparam int ROB_IDX_W = $clog2(ROB_DEPTH);
   localparam int READ_STAGES = 5;
-  localparam int LOAD_WAIT_MAX = 12;
   localparam int SLOTS = 3;
   localparam int SLOT_LO = 0;
   localparam int SLOT_HI = 1;
@@ -70,19 +75,21 @@ module msm_onchip
 
   // maintenance requesters in round-robin order; the merged line of a
   // read-modify-write bypasses the rotation
-  typedef enum logic [1:0] {
-    REQ_WOP   = 2'd0,
-    REQ_ROP   = 2'd1,
-    REQ_SCRUB = 2'd2
-  } req_e;
+  localparam int REQS = 4;
+  localparam int REQ_WOP = 0;
+  localparam int REQ_ROP = 1;
+  localparam int REQ_SCRUB = 2;
+  localparam int REQ_UPD = 3;
 
   typedef enum logic [2:0] {
-    MOP_LOAD_READ = 3'd0,
-    MOP_READ_ERR  = 3'd1,
-    MOP_RMW_READ  = 3'd2,
-    MOP_WRITE     = 3'd3,
-    MOP_RMW_WRITE = 3'd4,
-    MOP_SCRUB     = 3'd5
+    MOP_LOAD_READ    = 3'd0,
+    MOP_READ_ERR     = 3'd1,
+    MOP_RMW_READ     = 3'd2,
+    MOP_WRITE        = 3'd3,
+    MOP_RMW_WRITE    = 3'd4,
+    MOP_SCRUB        = 3'd5,
+    MOP_UPD_WRITE    = 3'd6,
+    MOP_UPD_RMW_READ = 3'd7
   } mop_e;
 
   typedef struct packed {
@@ -124,13 +131,22 @@ module msm_onchip
   logic                         scrub_valid;
   logic [      TIER_LINE_W-1:0] scrub_line;
   logic [      CODE_LINE_W-1:0] scrub_code;
-  logic [                  2:0] rr_req;
-  logic [                  2:0] rr_pick;
-  int                           req;
-  req_e                         rr_r;
+  logic                         upd_valid;
+  logic                         upd_rmw;
+  logic [      TIER_LINE_W-1:0] upd_line;
+  logic [      CODE_LINE_W-1:0] upd_code;
+  logic                         upd_rmw_valid;
+  logic [      TIER_LINE_W-1:0] upd_rmw_line;
+  logic [      CODE_LINE_W-1:0] upd_rmw_code;
+  logic [             REQS-1:0] turn_valid;
+  logic [             REQS-1:0] turn_write;
+  logic [             REQS-1:0] turn_rmw;
+  logic [      TIER_LINE_W-1:0] turn_line      [       REQS];
+  logic [             REQS-1:0] turn_pick;
   logic                         wop_grant;
   logic                         rop_grant;
   logic                         scrub_grant;
+  logic                         upd_grant;
   logic                         rmw_next;
   logic                         pick_grant;
   mop_e                         pick_kind;
@@ -157,6 +173,7 @@ module msm_onchip
   logic                         m_bank_use;
   logic                         cancel_r;
   logic [      TIER_LINE_W-1:0] cancel_line_r;
+  logic                         tw_done_r;
 
   // banks
   logic [        NUM_BANKS-1:0] bank_ce_r;
@@ -192,6 +209,7 @@ module msm_onchip
   logic                         rows_idle;
   logic                         load_idle;
   logic                         scrub_idle;
+  logic                         upd_idle;
 
   // nothing is accepted until the cycle after reset
   always_ff @(posedge i_clk) begin
@@ -289,7 +307,7 @@ module msm_onchip
       .o_rmw_valid  (rmw_valid),
       .o_rmw_line   (rmw_line),
       .o_rmw_code   (rmw_code),
-      .i_res_read   (res[SLOT_M].valid),
+      .i_res_read   (res[SLOT_M].valid && res[SLOT_M].kind != MOP_UPD_RMW_READ),
       .i_res_rmw    (res[SLOT_M].kind == MOP_RMW_READ),
       .i_res_err    (res[SLOT_M].kind == MOP_READ_ERR),
       .i_res_line   (res[SLOT_M].line),
@@ -321,50 +339,91 @@ module msm_onchip
       .o_idle        (scrub_idle)
   );
 
-  // maintenance arbiter
-  assign rr_req   = {scrub_valid, rop_valid, wop_valid};
+  // optimizer writes
+  msm_onchip_update #(
+      .NUM_BANKS(NUM_BANKS)
+  ) u_update (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_live      (live),
+      .i_tw_valid  (i_tw_valid),
+      .o_tw_ready  (o_tw_ready),
+      .i_tw        (i_tw),
+      .o_req_valid (upd_valid),
+      .o_req_rmw   (upd_rmw),
+      .o_req_line  (upd_line),
+      .o_req_code  (upd_code),
+      .i_req_grant (upd_grant),
+      .o_rmw_valid (upd_rmw_valid),
+      .o_rmw_line  (upd_rmw_line),
+      .o_rmw_code  (upd_rmw_code),
+      .i_res_rmw   (res[SLOT_M].valid && res[SLOT_M].kind == MOP_UPD_RMW_READ),
+      .i_res_line  (res[SLOT_M].line),
+      .i_res_code  (dec_code[SLOT_M]),
+      .i_res_data  (dec_data[SLOT_M]),
+      .i_res_uncorr(dec_uncorr[SLOT_M]),
+      .o_idle      (upd_idle)
+  );
 
-  // the merged line of a read-modify-write takes the next cycle's slot
-  assign rmw_next = res[SLOT_M].valid && res[SLOT_M].kind == MOP_RMW_READ;
+  // maintenance turns; the merged line of a read-modify-write takes the next cycle's slot
+  assign rmw_next = res[SLOT_M].valid
+      && (res[SLOT_M].kind == MOP_RMW_READ || res[SLOT_M].kind == MOP_UPD_RMW_READ);
 
   always_comb begin
-    rr_pick = '0;
-    for (int k = 2; k >= 0; k--) begin
-      req = int'(rr_r) + k;
-      if (req >= 3) begin
-        req = req - 3;
-      end
-      if (rr_req[req]) begin
-        rr_pick      = '0;
-        rr_pick[req] = 1'b1;
-      end
-    end
+    turn_valid[REQ_WOP]   = wop_valid;
+    turn_write[REQ_WOP]   = 1'b1;
+    turn_rmw[REQ_WOP]     = wop_rmw;
+    turn_line[REQ_WOP]    = wop_line;
+    turn_valid[REQ_ROP]   = rop_valid;
+    turn_write[REQ_ROP]   = 1'b0;
+    turn_rmw[REQ_ROP]     = 1'b0;
+    turn_line[REQ_ROP]    = rop_line;
+    turn_valid[REQ_SCRUB] = scrub_valid;
+    turn_write[REQ_SCRUB] = 1'b0;
+    turn_rmw[REQ_SCRUB]   = 1'b0;
+    turn_line[REQ_SCRUB]  = scrub_line;
+    turn_valid[REQ_UPD]   = upd_valid;
+    turn_write[REQ_UPD]   = 1'b1;
+    turn_rmw[REQ_UPD]     = upd_rmw;
+    turn_line[REQ_UPD]    = upd_line;
   end
 
-  assign wop_grant   = !rmw_next && rr_pick[REQ_WOP];
-  assign rop_grant   = !rmw_next && rr_pick[REQ_ROP];
-  assign scrub_grant = !rmw_next && rr_pick[REQ_SCRUB];
-  assign pick_grant  = !rmw_next && |rr_pick;
+  msm_onchip_turns #(
+      .NUM_BANKS  (NUM_BANKS),
+      .REQS       (REQS),
+      .OPEN_STAGES(READ_STAGES)
+  ) u_turns (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(turn_valid),
+      .i_write(turn_write),
+      .i_rmw  (turn_rmw),
+      .i_line (turn_line),
+      .i_block(rmw_next),
+      .o_pick (turn_pick),
+      .o_grant(pick_grant)
+  );
+
+  assign wop_grant   = turn_pick[REQ_WOP];
+  assign rop_grant   = turn_pick[REQ_ROP];
+  assign scrub_grant = turn_pick[REQ_SCRUB];
+  assign upd_grant   = turn_pick[REQ_UPD];
 
   always_comb begin
     pick_kind = MOP_SCRUB;
     pick_line = scrub_line;
     pick_code = scrub_code;
-    if (rr_pick[REQ_WOP]) begin
+    if (turn_pick[REQ_WOP]) begin
       pick_kind = wop_rmw ? MOP_RMW_READ : MOP_WRITE;
       pick_line = wop_line;
       pick_code = wop_code;
-    end else if (rr_pick[REQ_ROP]) begin
+    end else if (turn_pick[REQ_ROP]) begin
       pick_kind = rop_err ? MOP_READ_ERR : MOP_LOAD_READ;
       pick_line = rop_line;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rr_r <= REQ_WOP;
-    end else if (pick_grant) begin
-      rr_r <= rr_pick[REQ_WOP] ? REQ_ROP : rr_pick[REQ_ROP] ? REQ_SCRUB : REQ_WOP;
+    end else if (turn_pick[REQ_UPD]) begin
+      pick_kind = upd_rmw ? MOP_UPD_RMW_READ : MOP_UPD_WRITE;
+      pick_line = upd_line;
+      pick_code = upd_code;
     end
   end
 
@@ -391,8 +450,8 @@ module msm_onchip
 
   // next cycle's maintenance access
   assign next_line = rmw_next ? res[SLOT_M].line : pick_line;
-  assign next_write = rmw_next || (pick_grant && rr_pick[REQ_WOP] && !wop_rmw);
-  assign next_bank_use = rmw_next || (pick_grant && !(rr_pick[REQ_ROP] && rop_err));
+  assign next_write = rmw_next || (wop_grant && !wop_rmw) || (upd_grant && !upd_rmw);
+  assign next_bank_use = rmw_next || (pick_grant && !(rop_grant && rop_err));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -407,7 +466,7 @@ module msm_onchip
   end
 
   // maintenance access
-  assign m_grant = rmw_valid || m_valid_r;
+  assign m_grant = rmw_valid || upd_rmw_valid || m_valid_r;
 
   always_comb begin
     m_kind = m_kind_r;
@@ -417,14 +476,32 @@ module msm_onchip
       m_kind = MOP_RMW_WRITE;
       m_line = rmw_line;
       m_code = rmw_code;
+    end else if (upd_rmw_valid) begin
+      m_kind = MOP_RMW_WRITE;
+      m_line = upd_rmw_line;
+      m_code = upd_rmw_code;
     end
   end
 
-  assign m_write    = m_kind == MOP_WRITE || m_kind == MOP_RMW_WRITE || m_kind == MOP_SCRUB;
-  assign m_read     = m_kind == MOP_LOAD_READ || m_kind == MOP_READ_ERR || m_kind == MOP_RMW_READ;
+  assign m_write = m_kind == MOP_WRITE || m_kind == MOP_RMW_WRITE || m_kind == MOP_SCRUB
+      || m_kind == MOP_UPD_WRITE;
+  assign m_read = m_kind == MOP_LOAD_READ || m_kind == MOP_READ_ERR || m_kind == MOP_RMW_READ
+      || m_kind == MOP_UPD_RMW_READ;
   assign m_bank_use = m_kind != MOP_READ_ERR;
 
-  // A load write cancels every scrub of its line read before it. The cancel is
+  // an optimizer line is done in the cycle its bank write is issued
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tw_done_r <= 1'b0;
+    end else begin
+      tw_done_r <= upd_rmw_valid || (m_valid_r && m_kind_r == MOP_UPD_WRITE);
+    end
+  end
+
+  // gated so that no pulse is seen in the first cycle of reset
+  assign o_tw_done = tw_done_r && i_rst_n;
+
+  // A line write cancels every scrub of its line read before it. The cancel is
   // registered from the grant, so it is up in the write's own access cycle,
   // where a scrub of the line granted behind the write must already be dropped.
   always_ff @(posedge i_clk) begin
@@ -616,33 +693,25 @@ module msm_onchip
     end
   end
 
-  assign o_idle = rows_idle && load_idle && scrub_idle && !m_valid_r && stage_busy == '0
-      && corr_count_r == '0 && uncorr_count_r == '0;
+  assign o_idle = rows_idle && load_idle && scrub_idle && upd_idle && !m_valid_r
+      && stage_busy == '0 && corr_count_r == '0 && uncorr_count_r == '0 && !tw_done_r;
 
 `ifndef SYNTHESIS
-  logic [$clog2(LOAD_WAIT_MAX+1)-1:0] wop_wait_r;
-  logic [$clog2(LOAD_WAIT_MAX+1)-1:0] rop_wait_r;
-  logic                               load_write;
-  logic [            READ_STAGES-1:0] written_valid_r;
-  logic [            TIER_LINE_W-1:0] written_line_r  [   READ_STAGES];
-  logic                               barred_r        [2**TIER_LINE_W];
-  logic [                  SLOTS-1:0] fresh_corr;
-  logic                               scrub_barred;
+  logic                   line_write;
+  logic                   rmw_read;
+  logic                   rmw_write;
+  logic [READ_STAGES-1:0] written_valid_r;
+  logic [TIER_LINE_W-1:0] written_line_r  [   READ_STAGES];
+  logic                   barred_r        [2**TIER_LINE_W];
+  logic                   rmw_open_r      [2**TIER_LINE_W];
+  logic [      SLOTS-1:0] fresh_corr;
+  logic                   scrub_barred;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wop_wait_r <= '0;
-      rop_wait_r <= '0;
-    end else begin
-      wop_wait_r <= wop_valid && !wop_grant ? wop_wait_r + 1'b1 : '0;
-      rop_wait_r <= rop_valid && !rop_grant ? rop_wait_r + 1'b1 : '0;
-    end
-  end
-
-  // A load write bars its line from scrubs until a read made after the write
-  // finds a correctable error there. The bar is set once every read that could
-  // have seen the old data has left the pipeline, so only a later read lifts it.
-  assign load_write = m_grant && (m_kind == MOP_WRITE || m_kind == MOP_RMW_WRITE);
+  // A load or optimizer write bars its line from scrubs until a read made after
+  // the write finds a correctable error there. The bar is set once every read that
+  // could have seen the old data has left the pipeline, so only a later read lifts it.
+  assign line_write = m_grant
+      && (m_kind == MOP_WRITE || m_kind == MOP_RMW_WRITE || m_kind == MOP_UPD_WRITE);
 
   always_comb begin
     for (int sl = 0; sl < SLOTS; sl++) begin
@@ -657,7 +726,7 @@ module msm_onchip
         barred_r[l] <= 1'b0;
       end
     end else begin
-      written_valid_r <= {written_valid_r[READ_STAGES-2:0], load_write};
+      written_valid_r <= {written_valid_r[READ_STAGES-2:0], line_write};
       for (int sl = 0; sl < SLOTS; sl++) begin
         if (fresh_corr[sl]) begin
           barred_r[res[sl].line] <= 1'b0;
@@ -689,33 +758,50 @@ module msm_onchip
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     m_grant && m_kind == MOP_SCRUB |-> !scrub_barred);
 
-  a_wop_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wop_wait_r) < LOAD_WAIT_MAX);
-  a_rop_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(rop_wait_r) < LOAD_WAIT_MAX);
-  a_rotation_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rr_r inside {REQ_WOP, REQ_ROP, REQ_SCRUB});
-  a_rotation_pick :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      rr_pick
-  ) && (rr_pick & ~rr_req) == '0 && (rr_req == '0 || rr_pick != '0));
+  // no other write or read-modify-write of a line between the read and the
+  // merged write of a read-modify-write
+  assign rmw_read  = m_grant && (m_kind == MOP_RMW_READ || m_kind == MOP_UPD_RMW_READ);
+  assign rmw_write = m_grant && m_kind == MOP_RMW_WRITE;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int l = 0; l < 2 ** TIER_LINE_W; l++) begin
+        rmw_open_r[l] <= 1'b0;
+      end
+    end else begin
+      if (rmw_write) begin
+        rmw_open_r[m_line] <= 1'b0;
+      end
+      if (rmw_read) begin
+        rmw_open_r[m_line] <= 1'b1;
+      end
+    end
+  end
+
+  a_rmw_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    m_grant && (rmw_read || m_kind == MOP_WRITE || m_kind == MOP_UPD_WRITE) |-> !rmw_open_r[m_line]);
+  a_rmw_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rmw_write |-> rmw_open_r[m_line]);
   a_rmw_slot_reserved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rmw_next |=> rmw_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rmw_next |=> rmw_valid != upd_rmw_valid);
   a_rmw_slot_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rmw_valid |-> !m_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rmw_valid || upd_rmw_valid |-> !m_valid_r && !(rmw_valid && upd_rmw_valid));
   a_block_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     block_valid_r == (m_grant && m_bank_use)
     && (!block_valid_r || block_bank_r == m_line[BANK_W-1:0]));
   a_cancel_with_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cancel_r == (m_grant && (m_kind == MOP_WRITE || m_kind == MOP_RMW_WRITE))
+    cancel_r == line_write
     && (!cancel_r || cancel_line_r == m_line));
   a_ready_in_reset :
   assert property (@(posedge i_clk)
-    !i_rst_n || !live_r |-> !o_row_ready && !s_axi_awready && !s_axi_wready && !s_axi_arready);
+    !i_rst_n || !live_r |-> !o_row_ready && !s_axi_awready && !s_axi_wready && !s_axi_arready
+    && !o_tw_ready);
   a_valid_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !s_axi_bvalid && !s_axi_rvalid);
+  assert property (@(posedge i_clk) !i_rst_n |-> !s_axi_bvalid && !s_axi_rvalid && !o_tw_done);
   a_rows_quiet_after_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_rb_valid);
 

@@ -137,10 +137,7 @@ module msm_onchip_load
   logic                          rmw_pop_valid;
   wbeat_t                        rmw_head;
   logic        [  RMW_CNT_W-1:0] rmw_count;
-  logic        [     LINE_W-1:0] merged_data;
   logic        [CODE_LINE_W-1:0] merged_code;
-  logic        [      WORDS-1:0] word_full;
-  logic        [      WORDS-1:0] word_touched;
   logic                          rmw_valid_r;
   logic        [TIER_LINE_W-1:0] rmw_line_r;
   logic        [CODE_LINE_W-1:0] rmw_code_r;
@@ -234,26 +231,18 @@ module msm_onchip_load
       .o_count     (rmw_count)
   );
 
-  // merge; an uncorrectable word that the strobes do not fully cover is written
-  // back raw instead of re-encoded, so that it stays uncorrectable
+  // merge
   assign rmw_pop = i_res_read && i_res_rmw;
 
-  always_comb begin
-    for (int b = 0; b < AXI_STRB_W; b++) begin
-      merged_data[b*8+:8] = rmw_head.strb[b] ? rmw_head.data[b*8+:8] : i_res_data[b*8+:8];
-    end
-    for (int w = 0; w < WORDS; w++) begin
-      word_full[w]    = &rmw_head.strb[w*8+:8];
-      word_touched[w] = |rmw_head.strb[w*8+:8];
-    end
-  end
-
-  msm_onchip_enc u_menc (
-      .i_data(merged_data),
-      .o_code(merged_code)
+  msm_onchip_merge u_merge (
+      .i_strb      (rmw_head.strb),
+      .i_data      (rmw_head.data),
+      .i_old_code  (i_res_code),
+      .i_old_data  (i_res_data),
+      .i_old_uncorr(i_res_uncorr),
+      .o_code      (merged_code),
+      .o_lost      (rmw_lost)
   );
-
-  assign rmw_lost = |(i_res_uncorr & word_touched & ~word_full);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -266,10 +255,7 @@ module msm_onchip_load
   always_ff @(posedge i_clk) begin
     if (rmw_pop) begin
       rmw_line_r <= i_res_line;
-      for (int w = 0; w < WORDS; w++) begin
-        rmw_code_r[w*72+:72] <= i_res_uncorr[w] && !word_full[w] ? i_res_code[w*72+:72]
-            : merged_code[w*72+:72];
-      end
+      rmw_code_r <= merged_code;
     end
   end
 

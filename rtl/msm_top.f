@@ -45,7 +45,10 @@ rtl/msm_secded_dec.sv
 rtl/msm_onchip_enc.sv
 rtl/msm_onchip_dec.sv
 rtl/msm_onchip_rows.sv
+rtl/msm_onchip_merge.sv
 rtl/msm_onchip_load.sv
 rtl/msm_onchip_scrub.sv
+rtl/msm_onchip_turns.sv
+rtl/msm_onchip_update.sv
 rtl/msm_onchip.sv
 rtl/msm_top.sv

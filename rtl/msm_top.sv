@@ -225,6 +225,11 @@ module msm_top
   logic      landing_idle;
   logic      rde_idle;
   logic      onchip_idle;
+  // the optimizer's side of the tier write port, not yet instantiated
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      tw_ready;
+  logic      tw_done;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic      on_red_idle;
   logic      off_red_idle;
   logic      merger_idle;
@@ -460,6 +465,10 @@ module msm_top
     .s_axi_rlast       (s_axi_load_rlast),
     .s_axi_rvalid      (s_axi_load_rvalid),
     .s_axi_rready      (s_axi_load_rready),
+    .i_tw_valid        (1'b0),
+    .o_tw_ready        (tw_ready),
+    .i_tw              ('0),
+    .o_tw_done         (tw_done),
     .o_ecc_corr        (ecc_corr),
     .o_ecc_uncorr      (ecc_uncorr),
     .o_ecc_addr        (ecc_addr),

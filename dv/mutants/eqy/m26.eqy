@@ -6,11 +6,11 @@
 # bit give tens of thousands of partitions.
 
 [gold]
-read_slang gold/rtl/msm_pkg.sv gold/rtl/common/msm_fifo.sv gold/rtl/common/msm_skid.sv gold/rtl/common/msm_ram_sp.sv gold/rtl/common/msm_ram_1r1w.sv gold/rtl/macros/fakeram7_2048x39.sv gold/rtl/macros/fakeram7_64x256.sv gold/rtl/macros/fakeram7_256x256.sv gold/rtl/macros/fakeregfile_128x64.sv gold/rtl/macros/fakeregfile_32x46.sv gold/rtl/macros/fakeregfile_64x64.sv gold/rtl/msm_secded_enc.sv gold/rtl/msm_secded_dec.sv gold/rtl/msm_onchip_enc.sv gold/rtl/msm_onchip_dec.sv gold/rtl/msm_onchip_rows.sv gold/rtl/msm_onchip_load.sv gold/rtl/msm_onchip_scrub.sv gold/rtl/msm_onchip.sv --top msm_onchip
+read_slang gold/rtl/msm_pkg.sv gold/rtl/common/msm_fifo.sv gold/rtl/common/msm_skid.sv gold/rtl/common/msm_ram_sp.sv gold/rtl/common/msm_ram_1r1w.sv gold/rtl/macros/fakeram7_2048x39.sv gold/rtl/macros/fakeram7_64x256.sv gold/rtl/macros/fakeram7_256x256.sv gold/rtl/macros/fakeregfile_128x64.sv gold/rtl/macros/fakeregfile_32x46.sv gold/rtl/macros/fakeregfile_64x64.sv gold/rtl/msm_secded_enc.sv gold/rtl/msm_secded_dec.sv gold/rtl/msm_onchip_enc.sv gold/rtl/msm_onchip_dec.sv gold/rtl/msm_onchip_rows.sv gold/rtl/msm_onchip_merge.sv gold/rtl/msm_onchip_load.sv gold/rtl/msm_onchip_scrub.sv gold/rtl/msm_onchip_turns.sv gold/rtl/msm_onchip_update.sv gold/rtl/msm_onchip.sv --top msm_onchip
 prep -top msm_onchip
 
 [gate]
-read_slang gate/rtl/msm_pkg.sv gate/rtl/common/msm_fifo.sv gate/rtl/common/msm_skid.sv gate/rtl/common/msm_ram_sp.sv gate/rtl/common/msm_ram_1r1w.sv gate/rtl/macros/fakeram7_2048x39.sv gate/rtl/macros/fakeram7_64x256.sv gate/rtl/macros/fakeram7_256x256.sv gate/rtl/macros/fakeregfile_128x64.sv gate/rtl/macros/fakeregfile_32x46.sv gate/rtl/macros/fakeregfile_64x64.sv gate/rtl/msm_secded_enc.sv gate/rtl/msm_secded_dec.sv gate/rtl/msm_onchip_enc.sv gate/rtl/msm_onchip_dec.sv gate/rtl/msm_onchip_rows.sv gate/rtl/msm_onchip_load.sv gate/rtl/msm_onchip_scrub.sv gate/rtl/msm_onchip.sv --top msm_onchip
+read_slang gate/rtl/msm_pkg.sv gate/rtl/common/msm_fifo.sv gate/rtl/common/msm_skid.sv gate/rtl/common/msm_ram_sp.sv gate/rtl/common/msm_ram_1r1w.sv gate/rtl/macros/fakeram7_2048x39.sv gate/rtl/macros/fakeram7_64x256.sv gate/rtl/macros/fakeram7_256x256.sv gate/rtl/macros/fakeregfile_128x64.sv gate/rtl/macros/fakeregfile_32x46.sv gate/rtl/macros/fakeregfile_64x64.sv gate/rtl/msm_secded_enc.sv gate/rtl/msm_secded_dec.sv gate/rtl/msm_onchip_enc.sv gate/rtl/msm_onchip_dec.sv gate/rtl/msm_onchip_rows.sv gate/rtl/msm_onchip_merge.sv gate/rtl/msm_onchip_load.sv gate/rtl/msm_onchip_scrub.sv gate/rtl/msm_onchip_turns.sv gate/rtl/msm_onchip_update.sv gate/rtl/msm_onchip.sv --top msm_onchip
 prep -top msm_onchip
 
 [match msm_onchip]
