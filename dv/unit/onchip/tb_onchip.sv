@@ -51,6 +51,10 @@ module tb_onchip #(
   logic                     rlast;
   logic                     rvalid;
   logic                     rready;
+  logic                     tw_valid;
+  logic                     tw_ready;
+  twrite_t                  tw;
+  logic                     tw_done;
   logic   [   ECC_EV_W-1:0] ecc_corr;
   logic   [   ECC_EV_W-1:0] ecc_uncorr;
   logic   [LINE_ADDR_W-1:0] ecc_addr;
@@ -96,6 +100,10 @@ module tb_onchip #(
       .s_axi_rlast  (rlast),
       .s_axi_rvalid (rvalid),
       .s_axi_rready (rready),
+      .i_tw_valid   (tw_valid),
+      .o_tw_ready   (tw_ready),
+      .i_tw         (tw),
+      .o_tw_done    (tw_done),
       .o_ecc_corr   (ecc_corr),
       .o_ecc_uncorr (ecc_uncorr),
       .o_ecc_addr   (ecc_addr),
@@ -297,7 +305,7 @@ module tb_onchip #(
   int        beats_seen = 0;
   bit        uncorr_lines       [int];
 
-  task automatic send_row(input int line, input int lines);
+  task automatic send_row(input int line, input int lines, input row_kind_e kind = ROW_FWD);
     row_t r;
     r.meta        = '0;
     r.meta.tpos   = TABLE_W'($urandom);
@@ -307,6 +315,7 @@ module tb_onchip #(
     r.meta.fmt    = fmt_e'($urandom_range(0, 3));
     r.meta.dim    = DIM_W'($urandom);
     r.meta.weight = $urandom;
+    r.meta.kind   = kind;
     r.line        = LINE_ADDR_W'(line);
     r.lines       = ROW_LINES_W'(lines);
     row_q.push_back(r);
@@ -398,6 +407,78 @@ module tb_onchip #(
       end
     end
   end
+
+  // optimizer write port; the model takes a line when the port accepts it, and
+  // the tests look at a line only once every accepted write is done
+  typedef struct {
+    int line;
+    logic [LINE_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+  } tw_item_t;
+
+  tw_item_t tw_q[$];
+  int       tw_valid_pct = 100;
+  int       tw_accepted = 0;
+  int       tw_dones = 0;
+  int       tw_first_accept = -1;
+  int       tw_last_done = -1;
+
+  task automatic send_tw(input int line, input logic [LINE_W-1:0] data,
+                         input logic [AXI_STRB_W-1:0] strb);
+    tw_item_t t;
+    t.line = line;
+    t.data = data;
+    t.strb = strb;
+    tw_q.push_back(t);
+  endtask
+
+  initial begin
+    tw_item_t t;
+    tw_valid = 1'b0;
+    tw       = '0;
+    forever begin
+      @(negedge clk);
+      if (!rst_n) begin
+        tw_valid = 1'b0;
+      end else if (!tw_valid && tw_q.size() != 0
+          && (tw_valid_pct >= 100 || $urandom_range(1, 100) <= tw_valid_pct)) begin
+        t        = tw_q.pop_front();
+        tw.line  = LINE_ADDR_W'(t.line);
+        tw.strb  = t.strb;
+        tw.data  = t.data;
+        tw_valid = 1'b1;
+      end
+      #1;
+      if (tw_valid && tw_ready && rst_n) begin
+        model_write(t.line, t.data, t.strb);
+        tw_accepted++;
+        if (tw_first_accept < 0) begin
+          tw_first_accept = cycle;
+        end
+        @(posedge clk);
+        #1;
+        tw_valid = 1'b0;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && tw_done) begin
+      tw_dones++;
+      tw_last_done = cycle;
+      check(tw_dones <= tw_accepted, "optimizer write done with no write accepted");
+    end
+  end
+
+  task automatic wait_tw_done();
+    int guard;
+    guard = 0;
+    while ((tw_q.size() != 0 || tw_valid || tw_dones != tw_accepted) && guard < 200000) begin
+      @(negedge clk);
+      guard++;
+    end
+    check(guard < 200000 && tw_dones == tw_accepted, "every optimizer write done once");
+  endtask
 
   task automatic wait_rows_done();
     int guard;
@@ -631,13 +712,15 @@ module tb_onchip #(
     repeat (cycles) begin
       @(negedge clk);
       #1;
-      check(!row_ready && !awready && !wready && !arready && !rb_valid && !bvalid && !rvalid,
-            "no handshake signal in reset");
+      check(!row_ready && !awready && !wready && !arready && !rb_valid && !bvalid && !rvalid
+            && !tw_ready && !tw_done, "no handshake signal in reset");
       check(idle, "idle in reset");
     end
     row_q.delete();
     exp_q.delete();
+    tw_q.delete();
     row_valid = 1'b0;
+    tw_valid  = 1'b0;
     awvalid   = 1'b0;
     wvalid    = 1'b0;
     arvalid   = 1'b0;
@@ -1512,6 +1595,402 @@ module tb_onchip #(
     wait_idle();
   endtask
 
+  // optimizer writes
+  function automatic logic [CODE_LINE_W-1:0] encode(input logic [LINE_W-1:0] data);
+    logic [CODE_LINE_W-1:0] code;
+    for (int w = 0; w < 8; w++) begin
+      logic [7:0] check_bits;
+      for (int r = 0; r < 8; r++) begin
+        logic [63:0] row;
+        for (int c = 0; c < 64; c++) begin
+          row[c] = SECDED_COLUMNS[c][r];
+        end
+        check_bits[r] = ^(data[w*64+:64] & row);
+      end
+      code[w*72+:72] = {check_bits, data[w*64+:64]};
+    end
+    return code;
+  endfunction
+
+  task automatic raw_check(input int line, input logic [LINE_W-1:0] want, input string what);
+    logic [CODE_LINE_W-1:0] code;
+    raw_read(line, code);
+    check(code == encode(want), $sformatf("%s: line %0d stored with fresh check bits", what, line));
+  endtask
+
+  task automatic test_tw_full();
+    int corr0;
+    int uncorr0;
+    $display("optimizer: whole-line writes");
+    corr0   = corr_events;
+    uncorr0 = uncorr_events;
+    for (int l = 512; l < 1536; l++) begin
+      send_tw(l, rand_line(), '1);
+    end
+    tw_first_accept = -1;
+    wait_tw_done();
+    $display("  1024 sequential lines done in %0d cycles", tw_last_done - tw_first_accept + 1);
+    check(tw_last_done - tw_first_accept < 1024 + 8, "one whole-line optimizer write per cycle");
+    for (int i = 0; i < 200; i++) begin
+      send_tw($urandom_range(640, 767), rand_line(), '1);
+    end
+    tw_valid_pct = 60;
+    for (int i = 0; i < 100; i++) begin
+      send_tw($urandom_range(512, 767), rand_line(), '1);
+    end
+    wait_tw_done();
+    tw_valid_pct = 100;
+    read_check(512, 256);
+    for (int l = 512; l < 768; l += 37) begin
+      raw_check(l, image[l], "whole-line write");
+    end
+    check(corr_events == corr0 && uncorr_events == uncorr0, "no ecc events on optimizer lines");
+  endtask
+
+  task automatic test_tw_partial();
+    int corr0;
+    $display("optimizer: partial strobes, read-modify-write");
+    corr0 = corr_events;
+    for (int i = 0; i < 300; i++) begin
+      int kind;
+      kind = $urandom_range(0, 9);
+      send_tw($urandom_range(512, 767), rand_line(), rand_strb(kind < 2 ? 0 : kind < 5 ? 1 : 2));
+    end
+    // one line written again and again, and the same line from lines around it
+    for (int i = 0; i < 40; i++) begin
+      send_tw(700 + i % 3, rand_line(), rand_strb(i % 3 == 0 ? 0 : 2));
+    end
+    wait_tw_done();
+    read_check(512, 256);
+    for (int l = 698; l < 704; l++) begin
+      raw_check(l, image[l], "merged write");
+    end
+    check(corr_events == corr0, "no ecc events on merged lines");
+
+    // back-to-back partial lines, one a cycle into the read-modify-write queue
+    for (int l = 0; l < 64; l++) begin
+      send_tw(768 + l, rand_line(), rand_strb(2));
+    end
+    tw_first_accept = -1;
+    wait_tw_done();
+    $display("  64 partial lines done in %0d cycles", tw_last_done - tw_first_accept + 1);
+    check(tw_last_done - tw_first_accept < 2 * 64 + 16, "partial lines at one slot per access");
+    read_check(768, 64);
+  endtask
+
+  // the read of the read-modify-write follows the ECC rules of a load-port write
+  task automatic test_tw_damaged();
+    logic [CODE_LINE_W-1:0] injected;
+    logic [CODE_LINE_W-1:0] after;
+    logic [     LINE_W-1:0] data;
+    logic [ AXI_STRB_W-1:0] strb;
+    logic [ AXI_STRB_W-1:0] word_strb;
+    logic [     LINE_W-1:0] expected;
+    int                     l;
+    int                     good;
+    int                     bad;
+    int                     corr0;
+    int                     uncorr0;
+    $display("optimizer: partial strobes over damaged lines");
+
+    // a correctable word, touched or not
+    for (int i = 0; i < 8; i++) begin
+      l    = 840 + i;
+      good = i;
+      settle(4);
+      inject(l, good, 7 * i + 3, -1);
+      data = rand_line();
+      strb = rand_strb(2);
+      word_strb = '0;
+      word_strb[good*8+:8] = 8'hFF;
+      strb = i % 2 == 0 ? strb | (word_strb & 64'hF0F0_F0F0_F0F0_F0F0) : strb & ~word_strb;
+      corr0 = corr_events;
+      uncorr0 = uncorr_events;
+      watch(l);
+      send_tw(l, data, strb);
+      wait_tw_done();
+      settle(10);
+      watch_line = -1;
+      check(corr_events == corr0 + 1 && uncorr_events == uncorr0 && last_corr_addr == l,
+            "read of the optimizer's read-modify-write counted as corrected");
+      check(watch_queued < 0 && watch_write_cycle.size() == 1,
+            "optimizer read-modify-write queues no scrub and writes once");
+      raw_check(l, image[l], "merged over a corrected word");
+    end
+
+    // an uncorrectable word: beside it, partly into it, all of it
+    for (int i = 0; i < 9; i++) begin
+      l   = 850 + i;
+      bad = (5 * i + 2) % 8;
+      settle(4);
+      inject(l, bad, i + 9, 50 + i);
+      raw_read(l, injected);
+      data = rand_line();
+      strb = rand_strb(2);
+      word_strb = '0;
+      word_strb[bad*8+:8] = 8'hFF;
+      unique case (i % 3)
+        0: strb = (strb & ~word_strb) | (word_strb & 64'hAAAA_AAAA_AAAA_AAAA);
+        1: strb = strb & ~word_strb;
+        default: strb = strb | word_strb;
+      endcase
+      if (strb == '1) begin
+        strb[(bad+1)%8*8] = 1'b0;
+      end
+      expected = merge(image[l], data, strb, i % 3 == 2 ? 8'h00 : 8'h01 << bad);
+      corr0 = corr_events;
+      uncorr0 = uncorr_events;
+      send_tw(l, data, strb);
+      wait_tw_done();
+      settle(10);
+      check(corr_events == corr0 && uncorr_events == uncorr0 + 1,
+            "read of the optimizer's read-modify-write counted as uncorrectable");
+      raw_read(l, after);
+      for (int w = 0; w < 8; w++) begin
+        if (w == bad && i % 3 != 2) begin
+          check(after[w*72+:72] == injected[w*72+:72], "uncorrectable word kept as stored");
+        end else begin
+          check(after[w*72+:72] == encode(expected)[w*72+:72], $sformatf(
+                "word %0d beside an uncorrectable word, optimizer write", w));
+        end
+      end
+      image[l] = expected;
+      if (i % 3 != 2) begin
+        send_tw(l, rand_line(), '1);
+        wait_tw_done();
+        raw_check(l, image[l], "whole-line write over an uncorrectable word");
+      end
+      read_check(l, 1);
+    end
+  endtask
+
+  // A correctable error is injected and the line read, by a row or through the
+  // load port, then the optimizer writes the line 0 to 15 cycles later and the
+  // line is read again. The bank writes of the line show that none after the
+  // optimizer's write carries other data.
+  task automatic test_tw_scrub();
+    logic [LINE_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic [LINE_W-1:0] written;
+    logic [LINE_W-1:0] rd[];
+    logic [1:0] rresp_q[];
+    int l;
+    int landed;
+    int corr0;
+    int corr_read;
+    int cancelled = 0;
+    $display("optimizer: write of a line whose scrub is pending");
+    for (int i = 0; i < 64; i++) begin
+      l = 880 + 2 * i;
+      settle(4);
+      inject(l, i % 8, (11 * i + 5) % 72, -1);
+      data    = rand_line();
+      strb    = i % 4 < 2 ? '1 : rand_strb(2);
+      written = merge(image[l], data, strb, '0);
+      corr_read = corr_events;
+      watch(l);
+      if (i % 2 == 0) begin
+        racing[l] = written;
+        send_row(l, 1, ROW_TARGET);
+        while (row_q.size() != 0 || row_valid) begin
+          @(negedge clk);
+        end
+        settle(i / 4 % 16);
+        send_tw(l, data, strb);
+        wait_rows_done();
+      end else begin
+        fork
+          axi_read(l, 1, AXI_SIZE_64B, AXI_BURST_INCR, rd, rresp_q);
+          begin
+            settle(i / 4 % 16);
+            send_tw(l, data, strb);
+          end
+        join
+        check(rresp_q[0] == AXI_RESP_OKAY, "load read of the corrupted line");
+      end
+      wait_tw_done();
+      read_check(l, 1);
+      settle(30);
+      watch_line = -1;
+      racing.delete(l);
+      landed = -1;
+      foreach (watch_write_cycle[k]) begin
+        if (landed < 0 && watch_write_data[k] == written) begin
+          landed = watch_write_cycle[k];
+        end else if (landed >= 0) begin
+          check(watch_write_data[k] == written, $sformatf(
+                "bank write of line %0d after the optimizer write carries other data", l));
+        end
+      end
+      check(landed >= 0, "optimizer write reached the bank");
+      cancelled += corr_events > corr_read && watch_granted < 0;
+      raw_check(l, written, "written over a pending scrub");
+      corr0 = corr_events;
+      read_check(l, 1);
+      settle(10);
+      check(corr_events == corr0, "line clean after the optimizer write");
+    end
+    $display("  scrub cancelled by the optimizer write in %0d of 64", cancelled);
+    check(cancelled >= 16, "optimizer writes met pending scrubs");
+  endtask
+
+  // rows of every kind over lines the optimizer does not write, optimizer
+  // writes and load traffic to their own lines, and scrubs, all at once
+  task automatic test_tw_under_load();
+    $display("optimizer: writes among row reads, load traffic and scrubs");
+    rb_ready_pct = 70;
+    rready_pct   = 80;
+    tw_valid_pct = 80;
+    for (int i = 0; i < 400; i++) begin
+      int lines;
+      lines = $urandom_range(1, 16);
+      send_row($urandom_range(0, 255 - lines), lines, row_kind_e'($urandom_range(0, 3)));
+    end
+    for (int i = 0; i < 600; i++) begin
+      int kind;
+      kind = $urandom_range(0, 3);
+      send_tw($urandom_range(512, 1023), rand_line(), rand_strb(kind == 3 ? 2 : kind));
+    end
+    fork
+      wait_rows_done();
+      wait_tw_done();
+      begin
+        for (int i = 0; i < 10; i++) begin
+          write_lines($urandom_range(256, LOADED - 16), $urandom_range(1, 16), $urandom_range(0, 2),
+                      AXI_RESP_OKAY);
+          read_check($urandom_range(256, LOADED - 16), $urandom_range(1, 16));
+        end
+      end
+      begin
+        bit hit[int];
+        for (int i = 0; i < 30; i++) begin
+          int l;
+          settle($urandom_range(5, 30));
+          do begin
+            l = $urandom_range(0, 255);
+          end while (hit.exists(
+              l
+          ));
+          hit[l] = 1'b1;
+          inject(l, $urandom_range(0, 7), $urandom_range(0, 71), -1);
+        end
+      end
+    join
+    rb_ready_pct = 100;
+    rready_pct   = 100;
+    tw_valid_pct = 100;
+    read_check(0, 256);
+    read_check(256, 256);
+    read_check(512, 256);
+    read_check(768, 256);
+  endtask
+
+  // optimizer writes keep their rate while rows read every bank
+  task automatic test_tw_rate();
+    int row_cycles;
+    int start;
+    $display("optimizer: whole-line writes beside a full-rate row stream");
+    for (int i = 0; i < 128; i++) begin
+      send_row((i * 4) % 256, 4, i % 2 == 0 ? ROW_TARGET : ROW_FWD);
+    end
+    for (int l = 0; l < 256; l++) begin
+      send_tw(1024 + l, rand_line(), '1);
+    end
+    tw_first_accept = -1;
+    start = cycle;
+    fork
+      wait_rows_done();
+      wait_tw_done();
+    join
+    row_cycles = cycle - start;
+    $display("  256 optimizer lines in %0d cycles, 256 row beats in %0d cycles",
+             tw_last_done - tw_first_accept + 1, row_cycles);
+    check(tw_last_done - tw_first_accept < 256 + 8, "optimizer writes never wait on row reads");
+    check(row_cycles < 2 * 256, "rows keep moving beside optimizer writes");
+    read_check(1024, 256);
+  endtask
+
+  // load writes and optimizer writes to the same lines: either order, never a mix
+  task automatic test_tw_load_same_line();
+    logic [LINE_W-1:0] data[];
+    logic [AXI_STRB_W-1:0] strb[];
+    logic [LINE_W-1:0] tw_data;
+    logic [AXI_STRB_W-1:0] tw_strb;
+    logic [LINE_W-1:0] old;
+    logic [LINE_W-1:0] load_first;
+    logic [LINE_W-1:0] tw_first;
+    logic [LINE_W-1:0] rd[];
+    logic [1:0] rresp_q[];
+    logic [1:0] resp;
+    int l;
+    int orders[2];
+    $display("optimizer: load writes and optimizer writes of the same line");
+    data = new[1];
+    strb = new[1];
+    orders[0] = 0;
+    orders[1] = 0;
+    for (int i = 0; i < 96; i++) begin
+      l       = 1300 + i % 24;
+      old     = image[l];
+      data[0] = rand_line();
+      strb[0] = rand_strb(i % 3 == 0 ? 0 : 2);
+      tw_data = rand_line();
+      tw_strb = rand_strb(i % 4 == 0 ? 0 : 2);
+      load_first = merge(merge(old, data[0], strb[0], '0), tw_data, tw_strb, '0);
+      tw_first = merge(merge(old, tw_data, tw_strb, '0), data[0], strb[0], '0);
+      fork
+        axi_write(l, 1, data, strb, AXI_SIZE_64B, AXI_BURST_INCR, resp);
+        begin
+          settle(i / 8 % 12);
+          send_tw(l, tw_data, tw_strb);
+          wait_tw_done();
+        end
+      join
+      check(resp == AXI_RESP_OKAY, "load write response");
+      axi_read(l, 1, AXI_SIZE_64B, AXI_BURST_INCR, rd, rresp_q);
+      check(rresp_q[0] == AXI_RESP_OKAY && (rd[0] == load_first || rd[0] == tw_first),
+            $sformatf("line %0d holds one of the two orders", l));
+      orders[0] += rd[0] == load_first && rd[0] != tw_first;
+      orders[1] += rd[0] == tw_first && rd[0] != load_first;
+      image[l] = rd[0];
+      raw_check(l, rd[0], "line written by both ports");
+    end
+    $display("  load write first %0d, optimizer write first %0d", orders[0], orders[1]);
+    check(orders[0] >= 8 && orders[1] >= 8, "both orders seen");
+  endtask
+
+  task automatic test_tw_reset();
+    $display("optimizer: reset with writes in flight, then a write in the first cycle");
+    rb_ready_pct = 50;
+    for (int i = 0; i < 40; i++) begin
+      send_row($urandom_range(0, LOADED - 16), $urandom_range(1, 16), ROW_TARGET);
+    end
+    for (int i = 0; i < 100; i++) begin
+      send_tw(1400 + i, rand_line(), rand_strb(i % 3));
+    end
+    settle(30);
+    do_reset(2);
+    rb_ready_pct = 100;
+    tw_accepted  = 0;
+    tw_dones     = 0;
+
+    // the first cycle after reset: an optimizer write and a row offered at once
+    for (int i = 0; i < 100; i++) begin
+      send_tw(1400 + i, rand_line(), '1);
+    end
+    send_row(40, 3, ROW_TARGET);
+    for (int i = 0; i < 20; i++) begin
+      send_tw(1400 + 5 * i, rand_line(), rand_strb(2));
+    end
+    fork
+      wait_tw_done();
+      wait_rows_done();
+    join
+    check(tw_accepted == 120, "every optimizer write after reset accepted");
+    read_check(1400, 100);
+    wait_idle();
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) begin
@@ -1562,6 +2041,17 @@ module tb_onchip #(
     test_mixed_traffic();
     wait_idle();
     test_reset_mid_traffic();
+    test_rows(100, 80);
+    wait_idle();
+
+    test_tw_full();
+    test_tw_partial();
+    test_tw_damaged();
+    test_tw_scrub();
+    test_tw_under_load();
+    test_tw_rate();
+    test_tw_load_same_line();
+    test_tw_reset();
     test_rows(100, 80);
     wait_idle();
 
