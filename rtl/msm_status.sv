@@ -16,6 +16,8 @@ module msm_status
     input  errlog_t                     i_mg_log,
     input  logic                        i_out_log_valid,
     input  errlog_t                     i_out_log,
+    input  logic                        i_opt_log_valid,
+    input  errlog_t                     i_opt_log,
     input  logic                        i_job_irq,
     input  logic      [   LND_LINE_W:0] i_land_lines,
     output logic                        o_irq
@@ -24,32 +26,39 @@ module msm_status
   localparam int LOG_DEPTH = 32;
   localparam int LOG_PTR_W = $clog2(LOG_DEPTH);
   localparam int LOG_CNT_W = LOG_PTR_W + 1;
-  localparam int LOG_SOURCES = 3;
+  localparam int LOG_SOURCES = 4;
+  localparam int LOG_OFFSET_W = $clog2(LOG_SOURCES);
+  localparam int LOG_NUM_W = $clog2(LOG_SOURCES + 1);
   localparam int IRQ_W = 2;
   localparam int CNT_W = 32;
+  localparam int CAUSE_PAD_W = 16 - ERR_W;
 
-  // counter indices, in SREG order from SREG_CYCLES
-  typedef enum logic [3:0] {
-    CNT_CYCLES     = 4'd0,
-    CNT_ON_BUSY    = 4'd1,
-    CNT_ON_STALL   = 4'd2,
-    CNT_OFF_BUSY   = 4'd3,
-    CNT_OFF_STALL  = 4'd4,
-    CNT_OFF_WAIT   = 4'd5,
-    CNT_ON_ROWS    = 4'd6,
-    CNT_OFF_ROWS   = 4'd7,
-    CNT_BAGS       = 4'd8,
-    CNT_MERGES     = 4'd9,
-    CNT_ECC_CORR   = 4'd10,
-    CNT_ECC_UNCORR = 4'd11,
-    CNT_TBL0_BEATS = 4'd12,
-    CNT_TBL1_BEATS = 4'd13,
-    CNT_OUT_STALL  = 4'd14,
-    CNT_ERRORS     = 4'd15
+  // counter indices, in SREG order from SREG_CYCLES, then from SREG_ROWS_UPDATED
+  typedef enum logic [4:0] {
+    CNT_CYCLES       = 5'd0,
+    CNT_ON_BUSY      = 5'd1,
+    CNT_ON_STALL     = 5'd2,
+    CNT_OFF_BUSY     = 5'd3,
+    CNT_OFF_STALL    = 5'd4,
+    CNT_OFF_WAIT     = 5'd5,
+    CNT_ON_ROWS      = 5'd6,
+    CNT_OFF_ROWS     = 5'd7,
+    CNT_BAGS         = 5'd8,
+    CNT_MERGES       = 5'd9,
+    CNT_ECC_CORR     = 5'd10,
+    CNT_ECC_UNCORR   = 5'd11,
+    CNT_TBL0_BEATS   = 5'd12,
+    CNT_TBL1_BEATS   = 5'd13,
+    CNT_OUT_STALL    = 5'd14,
+    CNT_ERRORS       = 5'd15,
+    CNT_ROWS_UPDATED = 5'd16,
+    CNT_ROWS_SKIPPED = 5'd17,
+    CNT_TBL0_WRITES  = 5'd18,
+    CNT_TBL1_WRITES  = 5'd19
   } counter_e;
 
-  localparam int NUM_COUNTERS = 16;
-  localparam int CNT_INC_W = 2;
+  localparam int NUM_COUNTERS = 20;
+  localparam int CNT_INC_W = LOG_NUM_W;
 
   // registered inputs
   stat_ev_t                     ev;
@@ -62,7 +71,7 @@ module msm_status
   // counters
   logic      [       CNT_W-1:0] counter_r     [NUM_COUNTERS];
   logic      [   CNT_INC_W-1:0] counter_inc   [NUM_COUNTERS];
-  logic      [             1:0] offered;
+  logic      [   LOG_NUM_W-1:0] offered;
 
   // landing occupancy
   logic      [    LND_LINE_W:0] land_lines_r;
@@ -78,10 +87,10 @@ module msm_status
   logic      [            31:0] overflow_r;
   logic      [            31:0] ecc_addr_r;
   logic      [   LOG_CNT_W-1:0] log_space;
-  logic      [             1:0] log_offset    [ LOG_SOURCES];
+  logic      [LOG_OFFSET_W-1:0] log_offset    [ LOG_SOURCES];
   logic      [ LOG_SOURCES-1:0] log_accept;
-  logic      [             1:0] accepted;
-  logic      [             1:0] dropped;
+  logic      [   LOG_NUM_W-1:0] accepted;
+  logic      [   LOG_NUM_W-1:0] dropped;
   logic                         log_pop;
   errlog_t                      log_head;
 
@@ -102,21 +111,25 @@ module msm_status
 
   // events from their terms
   always_comb begin
-    ev            = '0;
-    ev.on_busy    = i_term.on_busy;
-    ev.on_stall   = i_term.on_busy && !i_term.on_rb_valid;
-    ev.off_busy   = i_term.off_busy;
-    ev.off_stall  = i_term.off_busy && !i_term.off_rb_valid;
-    ev.off_wait   = i_term.off_wait;
-    ev.on_row     = i_term.on_row_valid && i_term.on_row_ready;
-    ev.off_row    = i_term.off_row_valid && i_term.off_row_ready;
-    ev.bag_done   = i_term.bag_done;
-    ev.merge_hit  = i_term.merge_hit;
-    ev.ecc_corr   = i_term.ecc_corr;
-    ev.ecc_uncorr = i_term.ecc_uncorr;
-    ev.tbl0_beat  = i_term.tbl0_rvalid && i_term.tbl0_rready;
-    ev.tbl1_beat  = i_term.tbl1_rvalid && i_term.tbl1_rready;
-    ev.out_stall  = i_term.out_tvalid && !i_term.out_tready;
+    ev             = '0;
+    ev.on_busy     = i_term.on_busy;
+    ev.on_stall    = i_term.on_busy && !i_term.on_rb_valid;
+    ev.off_busy    = i_term.off_busy;
+    ev.off_stall   = i_term.off_busy && !i_term.off_rb_valid;
+    ev.off_wait    = i_term.off_wait;
+    ev.on_row      = i_term.on_row_valid && i_term.on_row_ready;
+    ev.off_row     = i_term.off_row_valid && i_term.off_row_ready;
+    ev.bag_done    = i_term.bag_done;
+    ev.merge_hit   = i_term.merge_hit;
+    ev.ecc_corr    = i_term.ecc_corr;
+    ev.ecc_uncorr  = i_term.ecc_uncorr;
+    ev.tbl0_beat   = i_term.tbl0_rvalid && i_term.tbl0_rready;
+    ev.tbl1_beat   = i_term.tbl1_rvalid && i_term.tbl1_rready;
+    ev.out_stall   = i_term.out_tvalid && !i_term.out_tready;
+    ev.row_updated = i_term.row_updated;
+    ev.row_skipped = 2'(i_term.fe_skip) + 2'(i_term.opt_skip);
+    ev.tbl0_write  = i_term.tbl0_awvalid && i_term.tbl0_awready;
+    ev.tbl1_write  = i_term.tbl1_awvalid && i_term.tbl1_awready;
   end
 
   // input stage
@@ -128,7 +141,7 @@ module msm_status
     end else begin
       ev_r        <= ev;
       ecc_corr_r  <= ev.ecc_corr != '0;
-      log_valid_r <= {i_out_log_valid, i_mg_log_valid, i_fe_log_valid};
+      log_valid_r <= {i_opt_log_valid, i_out_log_valid, i_mg_log_valid, i_fe_log_valid};
     end
   end
 
@@ -137,31 +150,36 @@ module msm_status
     log_in_r[0]   <= i_fe_log;
     log_in_r[1]   <= i_mg_log;
     log_in_r[2]   <= i_out_log;
+    log_in_r[3]   <= i_opt_log;
   end
 
   // event counters
-  assign offered = 2'(log_valid_r[0]) + 2'(log_valid_r[1]) + 2'(log_valid_r[2]);
+  assign offered = LOG_NUM_W'($countones(log_valid_r));
 
   always_comb begin
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       counter_inc[i] = '0;
     end
-    counter_inc[CNT_CYCLES]     = CNT_INC_W'(1);
-    counter_inc[CNT_ON_BUSY]    = CNT_INC_W'(ev_r.on_busy);
-    counter_inc[CNT_ON_STALL]   = CNT_INC_W'(ev_r.on_stall);
-    counter_inc[CNT_OFF_BUSY]   = CNT_INC_W'(ev_r.off_busy);
-    counter_inc[CNT_OFF_STALL]  = CNT_INC_W'(ev_r.off_stall);
-    counter_inc[CNT_OFF_WAIT]   = CNT_INC_W'(ev_r.off_wait);
-    counter_inc[CNT_ON_ROWS]    = CNT_INC_W'(ev_r.on_row);
-    counter_inc[CNT_OFF_ROWS]   = CNT_INC_W'(ev_r.off_row);
-    counter_inc[CNT_BAGS]       = CNT_INC_W'(ev_r.bag_done);
-    counter_inc[CNT_MERGES]     = CNT_INC_W'(ev_r.merge_hit);
-    counter_inc[CNT_ECC_CORR]   = CNT_INC_W'(ev_r.ecc_corr);
-    counter_inc[CNT_ECC_UNCORR] = CNT_INC_W'(ev_r.ecc_uncorr);
-    counter_inc[CNT_TBL0_BEATS] = CNT_INC_W'(ev_r.tbl0_beat);
-    counter_inc[CNT_TBL1_BEATS] = CNT_INC_W'(ev_r.tbl1_beat);
-    counter_inc[CNT_OUT_STALL]  = CNT_INC_W'(ev_r.out_stall);
-    counter_inc[CNT_ERRORS]     = offered;
+    counter_inc[CNT_CYCLES]       = CNT_INC_W'(1);
+    counter_inc[CNT_ON_BUSY]      = CNT_INC_W'(ev_r.on_busy);
+    counter_inc[CNT_ON_STALL]     = CNT_INC_W'(ev_r.on_stall);
+    counter_inc[CNT_OFF_BUSY]     = CNT_INC_W'(ev_r.off_busy);
+    counter_inc[CNT_OFF_STALL]    = CNT_INC_W'(ev_r.off_stall);
+    counter_inc[CNT_OFF_WAIT]     = CNT_INC_W'(ev_r.off_wait);
+    counter_inc[CNT_ON_ROWS]      = CNT_INC_W'(ev_r.on_row);
+    counter_inc[CNT_OFF_ROWS]     = CNT_INC_W'(ev_r.off_row);
+    counter_inc[CNT_BAGS]         = CNT_INC_W'(ev_r.bag_done);
+    counter_inc[CNT_MERGES]       = CNT_INC_W'(ev_r.merge_hit);
+    counter_inc[CNT_ECC_CORR]     = CNT_INC_W'(ev_r.ecc_corr);
+    counter_inc[CNT_ECC_UNCORR]   = CNT_INC_W'(ev_r.ecc_uncorr);
+    counter_inc[CNT_TBL0_BEATS]   = CNT_INC_W'(ev_r.tbl0_beat);
+    counter_inc[CNT_TBL1_BEATS]   = CNT_INC_W'(ev_r.tbl1_beat);
+    counter_inc[CNT_OUT_STALL]    = CNT_INC_W'(ev_r.out_stall);
+    counter_inc[CNT_ERRORS]       = offered;
+    counter_inc[CNT_ROWS_UPDATED] = CNT_INC_W'(ev_r.row_updated);
+    counter_inc[CNT_ROWS_SKIPPED] = CNT_INC_W'(ev_r.row_skipped);
+    counter_inc[CNT_TBL0_WRITES]  = CNT_INC_W'(ev_r.tbl0_write);
+    counter_inc[CNT_TBL1_WRITES]  = CNT_INC_W'(ev_r.tbl1_write);
   end
 
   always_ff @(posedge i_clk) begin
@@ -178,20 +196,21 @@ module msm_status
 
   // error log append
   // Entries offered in one cycle are appended together in the order front end,
-  // merger, output, so a burst from all three sources loses nothing while the
-  // log has room.
-  assign log_space     = LOG_CNT_W'(LOG_DEPTH) - log_count_r;
-  assign log_offset[0] = 2'd0;
-  assign log_offset[1] = 2'(log_valid_r[0]);
-  assign log_offset[2] = 2'(log_valid_r[0]) + 2'(log_valid_r[1]);
+  // merger, output, optimizer, so a burst from all sources loses nothing while
+  // the log has room.
+  assign log_space = LOG_CNT_W'(LOG_DEPTH) - log_count_r;
 
   always_comb begin
+    log_offset[0] = '0;
+    for (int s = 1; s < LOG_SOURCES; s++) begin
+      log_offset[s] = log_offset[s-1] + LOG_OFFSET_W'(log_valid_r[s-1]);
+    end
     for (int s = 0; s < LOG_SOURCES; s++) begin
       log_accept[s] = log_valid_r[s] && LOG_CNT_W'(log_offset[s]) < log_space;
     end
   end
 
-  assign accepted = 2'(log_accept[0]) + 2'(log_accept[1]) + 2'(log_accept[2]);
+  assign accepted = LOG_NUM_W'($countones(log_accept));
   assign dropped  = offered - accepted;
   assign log_pop  = reg_write && word_addr == SREG_ERRLOG_POP && log_count_r != '0;
   assign log_head = log_mem_r[log_rd_ptr_r];
@@ -284,7 +303,7 @@ module msm_status
     rdata_nxt = '0;
     rerr_nxt  = 1'b0;
     if (counter_hit) begin
-      rdata_nxt = counter_r[counter_sel];
+      rdata_nxt = counter_r[5'(counter_sel)];
       rerr_nxt  = reg_write;
     end else begin
       unique case (word_addr)
@@ -306,7 +325,7 @@ module msm_status
         end
         SREG_ERRLOG_HEAD1: begin
           if (log_count_r != '0) begin
-            rdata_nxt = {log_head.tag, 8'h00, log_head.cause};
+            rdata_nxt = {log_head.tag, CAUSE_PAD_W'(0), log_head.cause};
           end
           rerr_nxt = reg_write;
         end
@@ -320,6 +339,22 @@ module msm_status
           rerr_nxt  = reg_write;
         end
         SREG_LAND_PEAK:  rdata_nxt = 32'(land_peak_r);
+        SREG_ROWS_UPDATED: begin
+          rdata_nxt = counter_r[CNT_ROWS_UPDATED];
+          rerr_nxt  = reg_write;
+        end
+        SREG_ROWS_SKIPPED: begin
+          rdata_nxt = counter_r[CNT_ROWS_SKIPPED];
+          rerr_nxt  = reg_write;
+        end
+        SREG_TBL0_WRITES: begin
+          rdata_nxt = counter_r[CNT_TBL0_WRITES];
+          rerr_nxt  = reg_write;
+        end
+        SREG_TBL1_WRITES: begin
+          rdata_nxt = counter_r[CNT_TBL1_WRITES];
+          rerr_nxt  = reg_write;
+        end
         default:         rerr_nxt = 1'b1;
       endcase
     end
@@ -348,9 +383,11 @@ module msm_status
   a_log_drop_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     dropped != '0 |-> 32'(log_count_r) + 32'(accepted) == LOG_DEPTH);
-  a_accept_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    log_accept[2] |-> (!log_valid_r[1] || log_accept[1]) && (!log_valid_r[0] || log_accept[0]));
+  for (genvar s = 1; s < LOG_SOURCES; s++) begin : g_accept_order
+    a_accept_in_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      log_accept[s] |-> (log_valid_r[s-1:0] & ~log_accept[s-1:0]) == '0);
+  end
   a_peak_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     land_peak_r <= (LND_LINE_W + 1)'(LND_LINES_MAX));

@@ -599,6 +599,8 @@ module msm_top
     .i_mg_log       (mg_log),
     .i_out_log_valid(out_log_valid),
     .i_out_log      (out_log),
+    .i_opt_log_valid(1'b0),
+    .i_opt_log      ('0),
     .i_job_irq      (done_irq),
     .i_land_lines   (land_lines),
     .o_irq          (o_irq)
