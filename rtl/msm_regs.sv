@@ -2,7 +2,7 @@ module msm_regs
   import msm_pkg::*;
 #(
     parameter int LANDING_BYTES = LANDING_BYTES_FULL,
-    parameter int IDLE_UNITS = 9
+    parameter int IDLE_UNITS = 10
 ) (
     input logic i_clk,
     input logic i_rst_n,

@@ -2,7 +2,7 @@ module msm_regs_access
   import msm_pkg::*;
 #(
     parameter int LANDING_BYTES = LANDING_BYTES_FULL,
-    parameter int IDLE_UNITS = 9,
+    parameter int IDLE_UNITS = 10,
     localparam int DATA_W = AXIL_DATA_W,
     localparam int ENTRY_W = $clog2(RING_ENTRIES),
     localparam int RING_WORD_W = $clog2(LINE_W / AXIL_DATA_W),

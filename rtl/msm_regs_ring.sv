@@ -45,7 +45,8 @@ module msm_regs_ring
 );
 
   localparam int RING_WORDS = LINE_W / DATA_W;
-  localparam int JSTAT_W = JOB_TAG_W + 8 + ERR_W;
+  localparam int JSTAT_PAD_W = 16 - ERR_W;
+  localparam int JSTAT_W = JOB_TAG_W + ERR_W;
 
   // ring indices
   logic      [  RING_PTR_W-1:0] prod_r;
@@ -113,7 +114,7 @@ module msm_regs_ring
   assign o_drained      = take_r == cons_r;
   assign o_copy_used    = copy_used;
   assign o_ring_rdata   = ring_rdata[DATA_W*i_rd_word+:DATA_W];
-  assign o_status_rdata = DATA_W'(jstat_rdata);
+  assign o_status_rdata = {jstat_rdata[ERR_W+:JOB_TAG_W], JSTAT_PAD_W'(0), jstat_rdata[ERR_W-1:0]};
 
   // ring indices
   always_ff @(posedge i_clk) begin
@@ -218,7 +219,7 @@ module msm_regs_ring
   end
 
   // job status, written at completion
-  assign jstat_wdata = {entry_tag_r[cons_r[ENTRY_W-1:0]], 8'h00, i_done_err};
+  assign jstat_wdata = {entry_tag_r[cons_r[ENTRY_W-1:0]], i_done_err};
 
   msm_ram_1r1w #(
       .DEPTH(RING_ENTRIES),

@@ -271,8 +271,8 @@ module msm_top
     .i_map_rsp_word  (map_rsp_word),
     .o_sreg_req      (sreg_req),
     .i_sreg_rsp      (sreg_rsp),
-    .i_units_idle    ({fe_idle, sched_idle, landing_idle, rde_idle, onchip_idle, on_red_idle,
-                       off_red_idle, merger_idle, output_idle})
+    .i_units_idle    ({1'b1, fe_idle, sched_idle, landing_idle, rde_idle, onchip_idle,
+                       on_red_idle, off_red_idle, merger_idle, output_idle})
   );
 
   msm_placement u_placement (

@@ -4,6 +4,8 @@ module tb_regs;
   localparam int STEPS = 40;
   localparam int WATCHDOG = 2000000;
   localparam int MAP_RSP_DELAY = 3;
+  localparam int IDLE_UNITS = 10;
+  localparam logic [31:0] ID_EXPECTED = 32'h4D53_4D02;
 
   logic                        clk;
   logic                        rst_n;
@@ -29,6 +31,8 @@ module tb_regs;
   logic                        job_ready;
   job_desc_t                   job;
   logic                        done_valid;
+  err_t                        done_err;
+  logic      [ IDLE_UNITS-1:0] units_idle;
   logic                        map_cmd_valid;
   logic                        map_cmd_ready;
   map_cmd_t                    map_cmd;
@@ -60,7 +64,7 @@ module tb_regs;
       .i_job_ready    (job_ready),
       .o_job          (job),
       .i_done_valid   (done_valid),
-      .i_done_err     ('0),
+      .i_done_err     (done_err),
       .o_map_cmd_valid(map_cmd_valid),
       .i_map_cmd_ready(map_cmd_ready),
       .o_map_cmd      (map_cmd),
@@ -69,7 +73,7 @@ module tb_regs;
       .i_map_rsp_word ('0),
       .o_sreg_req     (sreg_req),
       .i_sreg_rsp     ('0),
-      .i_units_idle   ('1)
+      .i_units_idle   (units_idle)
   );
 
   // host's view of the ring
@@ -79,6 +83,8 @@ module tb_regs;
   bit            entry_copy    [RING_ENTRIES];
   logic   [31:0] entry_word1   [RING_ENTRIES];
   int            taken_tag     [           $];
+  logic   [31:0] job_status    [int];
+  int            statuses_read;
   int            map_cmds;
   int            map_commits;
   int            refused_owned;
@@ -197,15 +203,52 @@ module tb_regs;
     produced += count;
   endtask
 
-  // the engine completes count jobs in order
+  // the engine completes count jobs in order, each with random error causes
   task automatic complete(int count);
     for (int n = 0; n < count; n++) begin
       while (taken <= consumed) @(negedge clk);
+      done_err   = $urandom_range(0, 3) == 0 ? '0 : err_t'($urandom);
       done_valid = 1'b1;
+      job_status[consumed % RING_ENTRIES] = {16'(consumed & 16'hFFFF), 3'b000, 13'(done_err)};
       @(negedge clk);
       done_valid = 1'b0;
+      done_err   = '0;
       consumed++;
     end
+  endtask
+
+  // JOB_STATUS of every entry completed so far: tag in 31:16, causes in 12:0
+  task automatic check_job_status();
+    logic [ 1:0] resp;
+    logic [31:0] data;
+    foreach (job_status[e]) begin
+      axil_read(REG_JOB_STATUS + 16'(4 * e), data, resp);
+      statuses_read++;
+      if (resp != AXI_RESP_OKAY || data != job_status[e])
+        fail($sformatf("JOB_STATUS %0d reads 0x%08x resp %0d, expected 0x%08x", e, data, resp,
+                       job_status[e]));
+    end
+  endtask
+
+  // ID, and STATUS.idle following every unit's idle, the optimizer's included
+  task automatic check_id_idle();
+    logic [ 1:0] resp;
+    logic [31:0] data;
+    axil_read(REG_ID, data, resp);
+    if (resp != AXI_RESP_OKAY || data != ID_EXPECTED)
+      fail($sformatf("ID reads 0x%08x resp %0d, expected 0x%08x", data, resp, ID_EXPECTED));
+    axil_write(REG_ID, 32'h0, resp);
+    if (resp != AXI_RESP_SLVERR) fail("write to ID accepted");
+    for (int u = -1; u < IDLE_UNITS; u++) begin
+      units_idle = '1;
+      if (u >= 0) units_idle[u] = 1'b0;
+      repeat (3) @(negedge clk);
+      axil_read(REG_STATUS, data, resp);
+      if (data[STATUS_IDLE] != (u < 0 && produced == consumed))
+        fail($sformatf("STATUS 0x%08x with unit %0d busy, %0d jobs in flight", data, u,
+                       produced - consumed));
+    end
+    units_idle = '1;
   endtask
 
   // a word-1 write to every entry: owned entries refuse it and keep their word
@@ -281,6 +324,7 @@ module tb_regs;
     check_indices();
     check_entries();
     check_commits();
+    check_job_status();
   endtask
 
   initial begin
@@ -298,12 +342,15 @@ module tb_regs;
     araddr        = '0;
     job_ready     = 1'b1;
     done_valid    = 1'b0;
+    done_err      = '0;
+    units_idle    = '1;
     map_cmd_ready = 1'b1;
     rst_n         = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
+    check_id_idle();
     axil_write(REG_CTRL, 32'(1 << CTRL_ENABLE), resp);
     for (int e = 0; e < RING_ENTRIES; e++) begin
       entry_copy[e] = 1'b0;
@@ -339,6 +386,7 @@ module tb_regs;
     complete(produced - consumed);
     repeat (10) @(negedge clk);
     check_all();
+    check_id_idle();
 
     // every job was taken once, in order, with its own descriptor
     if (taken != produced) fail($sformatf("%0d jobs taken, %0d published", taken, produced));
@@ -346,10 +394,12 @@ module tb_regs;
       if (taken_tag[n] != (n & 16'hFFFF))
         fail($sformatf("job %0d taken with tag %0d", n, taken_tag[n]));
     end
+    if (job_status.size() != RING_ENTRIES) fail("a ring entry never completed a job");
     if (cycle >= WATCHDOG) fail("watchdog");
     $display(
-        "regs: %0d jobs, %0d owned-entry writes refused, %0d in-use commits refused, %0d commits, %0d cycles: %s",
-        produced, refused_owned, refused_copy, map_commits, cycle, errors == 0 ? "pass" : "FAIL");
+        "regs: %0d jobs, %0d owned-entry writes refused, %0d in-use commits refused, %0d commits, %0d job statuses read, %0d cycles: %s",
+        produced, refused_owned, refused_copy, map_commits, statuses_read, cycle,
+        errors == 0 ? "pass" : "FAIL");
     if (errors != 0) $fatal(1, "register unit test failed");
     $finish;
   end
