@@ -307,8 +307,10 @@ class Checker:
     def check_struct(self, struct):
         owner = struct["name"]
         used = self.check_fields(owner, struct["fields"])
-        if used >> (8 * struct["bytes"]):
-            self.failures.append("%s has a field beyond its %d bytes" % (owner, struct["bytes"]))
+        # a structure narrower than its bytes gives its width in bits
+        bits = struct.get("bits", 8 * struct["bytes"])
+        if used >> bits:
+            self.failures.append("%s has a field beyond its %d bits" % (owner, bits))
         if "bytes_pkg" in struct:
             self.expect(owner + " size", struct["bytes"], struct["bytes_pkg"])
         if "width_pkg" in struct:
@@ -317,9 +319,9 @@ class Checker:
         if "pkg_struct" not in struct:
             return
         layout = self.check_members(owner, struct)
-        if layout and struct["bytes"] * 8 != layout["width"]:
-            self.failures.append("%s is %d bytes, %s is %d bits"
-                                 % (owner, struct["bytes"], struct["pkg_struct"], layout["width"]))
+        if layout and bits != layout["width"]:
+            self.failures.append("%s is %d bits, %s is %d bits"
+                                 % (owner, bits, struct["pkg_struct"], layout["width"]))
 
     def check_members(self, owner, item):
         layout = self.pkg.structs.get(item["pkg_struct"])

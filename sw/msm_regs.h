@@ -11,6 +11,8 @@
 #define MSM_MAX_DIM                              256
 #define MSM_MAX_ROW_LINES                        16
 #define MSM_MAX_BAG_LEN                          1024
+#define MSM_MAX_REFS                             16777215
+#define MSM_MAX_PITCH                            16
 #define MSM_LINE_BYTES                           64
 #define MSM_MAP_STAGE_WORDS                      48
 #define MSM_RANGE_BITS                           96
@@ -24,11 +26,11 @@
 
 /* ID (RO): block identifier and major version */
 #define MSM_REG_ID                               0x0000u
-#define MSM_ID_RESET                             0x4D534D01u
+#define MSM_ID_RESET                             0x4D534D02u
 #define MSM_ID_MAJOR_SHIFT                       0
 #define MSM_ID_MAJOR_WIDTH                       8
 #define MSM_ID_MAJOR_MASK                        0x000000FFu
-#define MSM_ID_MAJOR_VALUE                       0x00000001u
+#define MSM_ID_MAJOR_VALUE                       0x00000002u
 #define MSM_ID_BLOCK_SHIFT                       8
 #define MSM_ID_BLOCK_WIDTH                       24
 #define MSM_ID_BLOCK_MASK                        0xFFFFFF00u
@@ -124,8 +126,8 @@
 #define MSM_REG_JOB_STATUS_BASE                  0x0200u
 #define MSM_REG_JOB_STATUS_COUNT                 64
 #define MSM_JOB_STATUS_ERR_SHIFT                 0
-#define MSM_JOB_STATUS_ERR_WIDTH                 8
-#define MSM_JOB_STATUS_ERR_MASK                  0x000000FFu
+#define MSM_JOB_STATUS_ERR_WIDTH                 13
+#define MSM_JOB_STATUS_ERR_MASK                  0x00001FFFu
 #define MSM_JOB_STATUS_TAG_SHIFT                 16
 #define MSM_JOB_STATUS_TAG_WIDTH                 16
 #define MSM_JOB_STATUS_TAG_MASK                  0xFFFF0000u
@@ -178,8 +180,8 @@
 #define MSM_REG_ERRLOG_HEAD1                     0x041Cu
 #define MSM_ERRLOG_HEAD1_RESET                   0x00000000u
 #define MSM_ERRLOG_HEAD1_CAUSE_SHIFT             0
-#define MSM_ERRLOG_HEAD1_CAUSE_WIDTH             8
-#define MSM_ERRLOG_HEAD1_CAUSE_MASK              0x000000FFu
+#define MSM_ERRLOG_HEAD1_CAUSE_WIDTH             13
+#define MSM_ERRLOG_HEAD1_CAUSE_MASK              0x00001FFFu
 #define MSM_ERRLOG_HEAD1_TAG_SHIFT               16
 #define MSM_ERRLOG_HEAD1_TAG_WIDTH               16
 #define MSM_ERRLOG_HEAD1_TAG_MASK                0xFFFF0000u
@@ -237,21 +239,21 @@
 #define MSM_OFF_WAIT_COUNT_WIDTH                 32
 #define MSM_OFF_WAIT_COUNT_MASK                  0xFFFFFFFFu
 
-/* ON_ROWS (RO): rows dispatched to the on-chip tier, 32-bit wrapping */
+/* ON_ROWS (RO): rows dispatched to the on-chip tier, backward target rows included, 32-bit wrapping */
 #define MSM_REG_ON_ROWS                          0x0458u
 #define MSM_ON_ROWS_RESET                        0x00000000u
 #define MSM_ON_ROWS_COUNT_SHIFT                  0
 #define MSM_ON_ROWS_COUNT_WIDTH                  32
 #define MSM_ON_ROWS_COUNT_MASK                   0xFFFFFFFFu
 
-/* OFF_ROWS (RO): rows dispatched to the off-chip path, 32-bit wrapping */
+/* OFF_ROWS (RO): rows dispatched to the off-chip path, backward target, state and gradient rows included, 32-bit wrapping */
 #define MSM_REG_OFF_ROWS                         0x045Cu
 #define MSM_OFF_ROWS_RESET                       0x00000000u
 #define MSM_OFF_ROWS_COUNT_SHIFT                 0
 #define MSM_OFF_ROWS_COUNT_WIDTH                 32
 #define MSM_OFF_ROWS_COUNT_MASK                  0xFFFFFFFFu
 
-/* BAGS (RO): vectors released, 32-bit wrapping */
+/* BAGS (RO): bags released by the merger, backward bags included, 32-bit wrapping */
 #define MSM_REG_BAGS                             0x0460u
 #define MSM_BAGS_RESET                           0x00000000u
 #define MSM_BAGS_COUNT_SHIFT                     0
@@ -321,6 +323,34 @@
 #define MSM_LAND_PEAK_LINES_WIDTH                11
 #define MSM_LAND_PEAK_LINES_MASK                 0x000007FFu
 
+/* ROWS_UPDATED (RO): backward rows whose writes were all issued, 32-bit wrapping */
+#define MSM_REG_ROWS_UPDATED                     0x0488u
+#define MSM_ROWS_UPDATED_RESET                   0x00000000u
+#define MSM_ROWS_UPDATED_COUNT_SHIFT             0
+#define MSM_ROWS_UPDATED_COUNT_WIDTH             32
+#define MSM_ROWS_UPDATED_COUNT_MASK              0xFFFFFFFFu
+
+/* ROWS_SKIPPED (RO): backward rows left unchanged by an error, 32-bit wrapping */
+#define MSM_REG_ROWS_SKIPPED                     0x048Cu
+#define MSM_ROWS_SKIPPED_RESET                   0x00000000u
+#define MSM_ROWS_SKIPPED_COUNT_SHIFT             0
+#define MSM_ROWS_SKIPPED_COUNT_WIDTH             32
+#define MSM_ROWS_SKIPPED_COUNT_MASK              0xFFFFFFFFu
+
+/* TBL0_WRITES (RO): write bursts accepted on table port 0, 32-bit wrapping */
+#define MSM_REG_TBL0_WRITES                      0x0490u
+#define MSM_TBL0_WRITES_RESET                    0x00000000u
+#define MSM_TBL0_WRITES_COUNT_SHIFT              0
+#define MSM_TBL0_WRITES_COUNT_WIDTH              32
+#define MSM_TBL0_WRITES_COUNT_MASK               0xFFFFFFFFu
+
+/* TBL1_WRITES (RO): write bursts accepted on table port 1, 32-bit wrapping */
+#define MSM_REG_TBL1_WRITES                      0x0494u
+#define MSM_TBL1_WRITES_RESET                    0x00000000u
+#define MSM_TBL1_WRITES_COUNT_SHIFT              0
+#define MSM_TBL1_WRITES_COUNT_WIDTH              32
+#define MSM_TBL1_WRITES_COUNT_MASK               0xFFFFFFFFu
+
 /* RING (RW): job ring, entry e at 0x1000 + 64e, word w at + 4w; writes to entries owned by the engine are refused */
 #define MSM_REG_RING(e, w)                       (0x1000u + 64u * (e) + 4u * (w))
 #define MSM_REG_RING_BASE                        0x1000u
@@ -356,6 +386,21 @@
 #define MSM_JD_IRQ_EN_WORD                       0
 #define MSM_JD_IRQ_EN_SHIFT                      19
 #define MSM_JD_IRQ_EN_MASK                       0x00080000u
+#define MSM_JD_KIND_BIT                          20
+#define MSM_JD_KIND_WIDTH                        1
+#define MSM_JD_KIND_WORD                         0
+#define MSM_JD_KIND_SHIFT                        20
+#define MSM_JD_KIND_MASK                         0x00100000u
+#define MSM_JD_OPTIM_BIT                         21
+#define MSM_JD_OPTIM_WIDTH                       1
+#define MSM_JD_OPTIM_WORD                        0
+#define MSM_JD_OPTIM_SHIFT                       21
+#define MSM_JD_OPTIM_MASK                        0x00200000u
+#define MSM_JD_GFMT_BIT                          22
+#define MSM_JD_GFMT_WIDTH                        1
+#define MSM_JD_GFMT_WORD                         0
+#define MSM_JD_GFMT_SHIFT                        22
+#define MSM_JD_GFMT_MASK                         0x00400000u
 #define MSM_JD_BATCH_BIT                         32
 #define MSM_JD_BATCH_WIDTH                       24
 #define MSM_JD_BATCH_WORD                        1
@@ -375,6 +420,16 @@
 #define MSM_JD_BITMAP_ADDR_BIT                   256
 #define MSM_JD_BITMAP_ADDR_WIDTH                 48
 #define MSM_JD_BITMAP_ADDR_BYTE                  32
+#define MSM_JD_LR_BIT                            320
+#define MSM_JD_LR_WIDTH                          32
+#define MSM_JD_LR_WORD                           10
+#define MSM_JD_LR_SHIFT                          0
+#define MSM_JD_LR_MASK                           0xFFFFFFFFu
+#define MSM_JD_EPS_BIT                           352
+#define MSM_JD_EPS_WIDTH                         32
+#define MSM_JD_EPS_WORD                          11
+#define MSM_JD_EPS_SHIFT                         0
+#define MSM_JD_EPS_MASK                          0xFFFFFFFFu
 
 /* table descriptor, 64 bytes, bit offsets */
 #define MSM_TD_TABLE_BIT                         0
@@ -396,6 +451,51 @@
 #define MSM_TD_WEIGHTS_ADDR_BIT                  192
 #define MSM_TD_WEIGHTS_ADDR_WIDTH                48
 #define MSM_TD_WEIGHTS_ADDR_BYTE                 24
+
+/* backward table descriptor, 64 bytes, bit offsets */
+#define MSM_BTD_TABLE_BIT                        0
+#define MSM_BTD_TABLE_WIDTH                      8
+#define MSM_BTD_TABLE_WORD                       0
+#define MSM_BTD_TABLE_SHIFT                      0
+#define MSM_BTD_TABLE_MASK                       0x000000FFu
+#define MSM_BTD_FACTORS_BIT                      10
+#define MSM_BTD_FACTORS_WIDTH                    1
+#define MSM_BTD_FACTORS_WORD                     0
+#define MSM_BTD_FACTORS_SHIFT                    10
+#define MSM_BTD_FACTORS_MASK                     0x00000400u
+#define MSM_BTD_UNIQ_COUNT_BIT                   32
+#define MSM_BTD_UNIQ_COUNT_WIDTH                 24
+#define MSM_BTD_UNIQ_COUNT_WORD                  1
+#define MSM_BTD_UNIQ_COUNT_SHIFT                 0
+#define MSM_BTD_UNIQ_COUNT_MASK                  0x00FFFFFFu
+#define MSM_BTD_OFFSETS_ADDR_BIT                 64
+#define MSM_BTD_OFFSETS_ADDR_WIDTH               48
+#define MSM_BTD_OFFSETS_ADDR_BYTE                8
+#define MSM_BTD_REFS_ADDR_BIT                    128
+#define MSM_BTD_REFS_ADDR_WIDTH                  48
+#define MSM_BTD_REFS_ADDR_BYTE                   16
+#define MSM_BTD_FACTORS_ADDR_BIT                 192
+#define MSM_BTD_FACTORS_ADDR_WIDTH               48
+#define MSM_BTD_FACTORS_ADDR_BYTE                24
+#define MSM_BTD_ROWS_ADDR_BIT                    256
+#define MSM_BTD_ROWS_ADDR_WIDTH                  48
+#define MSM_BTD_ROWS_ADDR_BYTE                   32
+#define MSM_BTD_GRAD_ADDR_BIT                    320
+#define MSM_BTD_GRAD_ADDR_WIDTH                  48
+#define MSM_BTD_GRAD_ADDR_BYTE                   40
+#define MSM_BTD_GRAD_ROWS_BIT                    384
+#define MSM_BTD_GRAD_ROWS_WIDTH                  32
+#define MSM_BTD_GRAD_ROWS_WORD                   12
+#define MSM_BTD_GRAD_ROWS_SHIFT                  0
+#define MSM_BTD_GRAD_ROWS_MASK                   0xFFFFFFFFu
+#define MSM_BTD_GRAD_PITCH_BIT                   416
+#define MSM_BTD_GRAD_PITCH_WIDTH                 5
+#define MSM_BTD_GRAD_PITCH_WORD                  13
+#define MSM_BTD_GRAD_PITCH_SHIFT                 0
+#define MSM_BTD_GRAD_PITCH_MASK                  0x0000001Fu
+#define MSM_BTD_STATE_ADDR_BIT                   448
+#define MSM_BTD_STATE_ADDR_WIDTH                 48
+#define MSM_BTD_STATE_ADDR_BYTE                  56
 
 /* map range, bits 96r+95..96r of the map word, 12 bytes, bit offsets */
 #define MSM_RANGE_LAST_ROW_BIT                   0
@@ -422,7 +522,7 @@
 #define MSM_RANGE_FMT_SHIFT                      27
 #define MSM_RANGE_FMT_MASK                       0x18000000u
 
-/* error causes, 1 bytes, bit offsets */
+/* error causes, 2 bytes, bit offsets */
 #define MSM_ERR_ROW_RESP_BIT                     0
 #define MSM_ERR_ROW_RESP_WIDTH                   1
 #define MSM_ERR_ROW_RESP_WORD                    0
@@ -463,6 +563,31 @@
 #define MSM_ERR_OUT_RESP_WORD                    0
 #define MSM_ERR_OUT_RESP_SHIFT                   7
 #define MSM_ERR_OUT_RESP_MASK                    0x00000080u
+#define MSM_ERR_REF_BAD_BIT                      8
+#define MSM_ERR_REF_BAD_WIDTH                    1
+#define MSM_ERR_REF_BAD_WORD                     0
+#define MSM_ERR_REF_BAD_SHIFT                    8
+#define MSM_ERR_REF_BAD_MASK                     0x00000100u
+#define MSM_ERR_ROW_ORDER_BIT                    9
+#define MSM_ERR_ROW_ORDER_WIDTH                  1
+#define MSM_ERR_ROW_ORDER_WORD                   0
+#define MSM_ERR_ROW_ORDER_SHIFT                  9
+#define MSM_ERR_ROW_ORDER_MASK                   0x00000200u
+#define MSM_ERR_TARGET_FMT_BIT                   10
+#define MSM_ERR_TARGET_FMT_WIDTH                 1
+#define MSM_ERR_TARGET_FMT_WORD                  0
+#define MSM_ERR_TARGET_FMT_SHIFT                 10
+#define MSM_ERR_TARGET_FMT_MASK                  0x00000400u
+#define MSM_ERR_STRIDE_SHORT_BIT                 11
+#define MSM_ERR_STRIDE_SHORT_WIDTH               1
+#define MSM_ERR_STRIDE_SHORT_WORD                0
+#define MSM_ERR_STRIDE_SHORT_SHIFT               11
+#define MSM_ERR_STRIDE_SHORT_MASK                0x00000800u
+#define MSM_ERR_WR_RESP_BIT                      12
+#define MSM_ERR_WR_RESP_WIDTH                    1
+#define MSM_ERR_WR_RESP_WORD                     0
+#define MSM_ERR_WR_RESP_SHIFT                    12
+#define MSM_ERR_WR_RESP_MASK                     0x00001000u
 
 /* stream tuser, 3 bytes, bit offsets */
 #define MSM_TUSER_POISON_BIT                     0
@@ -491,5 +616,11 @@
 #define MSM_OMODE_MEMORY                         1
 #define MSM_TIER_OFF                             0
 #define MSM_TIER_ON                              1
+#define MSM_JOB_KIND_FWD                         0
+#define MSM_JOB_KIND_BWD                         1
+#define MSM_OPTIM_SGD                            0
+#define MSM_OPTIM_ADAGRAD                        1
+#define MSM_GFMT_FP32                            0
+#define MSM_GFMT_BF16                            1
 
 #endif
