@@ -225,6 +225,11 @@ module msm_top
   logic      landing_idle;
   logic      rde_idle;
   logic      onchip_idle;
+  // the optimizer's side of the tier write port, not yet instantiated
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      tw_ready;
+  logic      tw_done;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic      on_red_idle;
   logic      off_red_idle;
   logic      merger_idle;
@@ -266,8 +271,8 @@ module msm_top
     .i_map_rsp_word  (map_rsp_word),
     .o_sreg_req      (sreg_req),
     .i_sreg_rsp      (sreg_rsp),
-    .i_units_idle    ({fe_idle, sched_idle, landing_idle, rde_idle, onchip_idle, on_red_idle,
-                       off_red_idle, merger_idle, output_idle})
+    .i_units_idle    ({1'b1, fe_idle, sched_idle, landing_idle, rde_idle, onchip_idle,
+                       on_red_idle, off_red_idle, merger_idle, output_idle})
   );
 
   msm_placement u_placement (
@@ -460,6 +465,10 @@ module msm_top
     .s_axi_rlast       (s_axi_load_rlast),
     .s_axi_rvalid      (s_axi_load_rvalid),
     .s_axi_rready      (s_axi_load_rready),
+    .i_tw_valid        (1'b0),
+    .o_tw_ready        (tw_ready),
+    .i_tw              ('0),
+    .o_tw_done         (tw_done),
     .o_ecc_corr        (ecc_corr),
     .o_ecc_uncorr      (ecc_uncorr),
     .o_ecc_addr        (ecc_addr),
@@ -590,6 +599,8 @@ module msm_top
     .i_mg_log       (mg_log),
     .i_out_log_valid(out_log_valid),
     .i_out_log      (out_log),
+    .i_opt_log_valid(1'b0),
+    .i_opt_log      ('0),
     .i_job_irq      (done_irq),
     .i_land_lines   (land_lines),
     .o_irq          (o_irq)
