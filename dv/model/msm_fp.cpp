@@ -1,6 +1,7 @@
 #include "msm_fp.h"
 
 #include <cfenv>
+#include <cmath>
 #include <cstring>
 #if defined(__x86_64__) || defined(__i386__)
 #include <xmmintrin.h>
@@ -62,6 +63,27 @@ uint32_t fp32_mul(uint32_t a, uint32_t b) {
   return canonical(product);
 }
 
+uint32_t fp32_sub(uint32_t a, uint32_t b) {
+  volatile float x = bits_to_float(a);
+  volatile float y = bits_to_float(b);
+  volatile float difference = x - y;
+  return canonical(difference);
+}
+
+uint32_t fp32_div(uint32_t a, uint32_t b) {
+  volatile float x = bits_to_float(a);
+  volatile float y = bits_to_float(b);
+  volatile float quotient = x / y;
+  return canonical(quotient);
+}
+
+// sqrtf is the correctly rounded IEEE square root on the host float unit
+uint32_t fp32_sqrt(uint32_t a) {
+  volatile float x = bits_to_float(a);
+  volatile float root = std::sqrt(static_cast<float>(x));
+  return canonical(root);
+}
+
 uint32_t bf16_to_fp32(uint16_t h) { return static_cast<uint32_t>(h) << 16; }
 
 uint32_t fp16_to_fp32(uint16_t h) {
@@ -89,6 +111,39 @@ uint16_t fp32_to_bf16_rne(uint32_t f) {
   const uint32_t lsb = (f >> 16) & 1u;
   const uint32_t rounded = f + 0x7FFFu + lsb;
   return static_cast<uint16_t>(rounded >> 16);
+}
+
+uint16_t fp32_to_fp16_rne(uint32_t f) {
+  if (fp32_is_nan(f)) return kCanonicalNanFp16;
+  const uint16_t sign = static_cast<uint16_t>((f >> 16) & 0x8000u);
+  const int exponent = static_cast<int>((f >> 23) & 0xFFu);
+  const uint32_t mantissa = f & 0x7FFFFFu;
+  if (exponent == 0xFF) return sign | 0x7C00u;
+  // FP32 subnormals lie far below half the smallest FP16 subnormal
+  if (exponent == 0) return sign;
+  const int unbiased = exponent - 127;
+  uint32_t significand = mantissa | 0x800000u;
+  // shift that leaves 10 fraction bits for a normal, fewer for a subnormal
+  int shift = 13;
+  if (unbiased < -14) shift += -14 - unbiased;
+  if (shift > 25) return sign;
+  const uint32_t kept = significand >> shift;
+  const uint32_t rest = significand & ((1u << shift) - 1);
+  const uint32_t half = 1u << (shift - 1);
+  uint32_t rounded = kept;
+  if (rest > half || (rest == half && (kept & 1))) ++rounded;
+  if (unbiased < -14) {
+    // subnormal: rounded holds the 10-bit fraction, and a carry into bit 10
+    // gives the smallest normal, whose encoding is the same integer
+    return sign | static_cast<uint16_t>(rounded);
+  }
+  uint32_t biased = static_cast<uint32_t>(unbiased + 15);
+  if (rounded & 0x800u) {
+    rounded >>= 1;
+    ++biased;
+  }
+  if (biased >= 31) return sign | 0x7C00u;
+  return sign | static_cast<uint16_t>((biased << 10) | (rounded & 0x3FFu));
 }
 
 uint32_t fp32_reciprocal(uint32_t n) {

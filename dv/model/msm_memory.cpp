@@ -41,6 +41,32 @@ void SparseMemory::write_masked(uint64_t address, const uint8_t* data, uint64_t 
   }
 }
 
+void LineOverlay::write(uint64_t line, const uint8_t* data, uint64_t strobe, bool lost, const SparseMemory& base) {
+  auto it = lines_.find(line);
+  if (it == lines_.end()) {
+    Entry entry;
+    base.read(line * kLineBytes, entry.data.data(), kLineBytes);
+    entry.known = ~0ull;
+    it = lines_.emplace(line, entry).first;
+  }
+  Entry& entry = it->second;
+  for (unsigned b = 0; b < kLineBytes; ++b) {
+    if (!((strobe >> b) & 1)) continue;
+    if (lost) {
+      entry.known &= ~(1ull << b);
+    } else {
+      entry.data[b] = data[b];
+      entry.known |= 1ull << b;
+    }
+  }
+}
+
+void LineOverlay::restore(uint64_t line, const uint8_t* data) {
+  Entry& entry = lines_[line];
+  std::memcpy(entry.data.data(), data, kLineBytes);
+  entry.known = ~0ull;
+}
+
 void SparseMemory::read(uint64_t address, void* data, size_t bytes) const {
   uint8_t* target = static_cast<uint8_t*>(data);
   while (bytes) {

@@ -12,6 +12,8 @@ namespace msm {
 
 constexpr unsigned kLineBytes = 64;
 
+using LineBytes = std::array<uint8_t, kLineBytes>;
+
 // byte-addressable sparse memory in 4 KB pages; unwritten bytes read as fill
 class SparseMemory {
  public:
@@ -52,6 +54,31 @@ class ErrorMap {
 
  private:
   std::unordered_map<uint64_t, uint8_t> lines_;
+};
+
+// expected contents of off-chip lines that backward jobs wrote, over the
+// memory as the testbench filled it; a byte not known (its write failed) has
+// no defined value
+class LineOverlay {
+ public:
+  struct Entry {
+    LineBytes data{};
+    uint64_t known = 0;
+  };
+  // strobed bytes become known with the data, or unknown when lost is set;
+  // a line seen for the first time takes the rest from base
+  void write(uint64_t line, const uint8_t* data, uint64_t strobe, bool lost, const SparseMemory& base);
+  // the whole line taken as known from data
+  void restore(uint64_t line, const uint8_t* data);
+  const Entry* find(uint64_t line) const {
+    auto it = lines_.find(line);
+    return it == lines_.end() ? nullptr : &it->second;
+  }
+  const std::unordered_map<uint64_t, Entry>& lines() const { return lines_; }
+  void clear() { lines_.clear(); }
+
+ private:
+  std::unordered_map<uint64_t, Entry> lines_;
 };
 
 constexpr unsigned kWordsPerLine = 8;

@@ -138,7 +138,7 @@ std::vector<uint32_t> ReferenceModel::pool_bag(const JobDesc& job, const TableDe
           memories.offchip_errors->any(address, uint64_t{lookup_result.lines} * kLineBytes)) {
         cause |= kCauseRowResp;
       }
-      memories.offchip->read(address, row.data(), lookup_result.lines * kLineBytes);
+      read_offchip(memories, address, row.data(), lookup_result.lines * kLineBytes);
     } else {
       ++stats.rows_onchip;
       for (uint32_t l = 0; l < lookup_result.lines; ++l) {
@@ -195,7 +195,33 @@ std::vector<uint32_t> ReferenceModel::pool_bag(const JobDesc& job, const TableDe
   return result;
 }
 
-JobResult ReferenceModel::run_job(const JobDesc& job_in, const ModelMemories& memories) const {
+void ReferenceModel::read_offchip(const ModelMemories& memories, uint64_t address, uint8_t* data,
+                                  size_t bytes) const {
+  memories.offchip->read(address, data, bytes);
+  if (!memories.offchip_overlay) return;
+  for (size_t done = 0; done < bytes;) {
+    const uint64_t at = (address + done) & kAddressMask;
+    const uint64_t line = at / kLineBytes;
+    const unsigned offset = static_cast<unsigned>(at % kLineBytes);
+    const size_t chunk = std::min<size_t>(bytes - done, kLineBytes - offset);
+    if (const LineOverlay::Entry* entry = memories.offchip_overlay->find(line)) {
+      for (size_t b = 0; b < chunk; ++b) {
+        if (!((entry->known >> (offset + b)) & 1)) {
+          faults.push_back("off-chip line " + std::to_string(line) + " read after a failed write left it unknown");
+          break;
+        }
+      }
+      std::memcpy(data + done, entry->data.data() + offset, chunk);
+    }
+    done += chunk;
+  }
+}
+
+JobResult ReferenceModel::run_job(const JobDesc& job, const ModelMemories& memories) const {
+  return job.backward ? run_backward(job, memories) : run_forward(job, memories);
+}
+
+JobResult ReferenceModel::run_forward(const JobDesc& job_in, const ModelMemories& memories) const {
   JobResult result;
   JobDesc job = job_in;
   job.table_list &= kAddressMask & ~uint64_t{63};

@@ -31,7 +31,16 @@ enum Cause : uint32_t {
   kCauseTlistResp = 1u << 5,
   kCauseTableBad = 1u << 6,
   kCauseOutResp = 1u << 7,
+  kCauseRefBad = 1u << 8,
+  kCauseRowOrder = 1u << 9,
+  kCauseTargetFmt = 1u << 10,
+  kCauseStrideShort = 1u << 11,
+  kCauseWrResp = 1u << 12,
 };
+constexpr uint32_t kCauseMask = 0x1FFF;
+
+// references of one backward bag, the largest count of the close record
+constexpr uint32_t kMaxReferences = 0xFFFFFF;
 
 constexpr uint64_t kLineMask = (1ull << 42) - 1;
 constexpr uint64_t kAddressMask = (1ull << 48) - 1;
@@ -61,6 +70,12 @@ struct JobDesc {
   uint64_t bitmap_addr = 0;
   bool bf16_out = false;
   bool irq = false;
+  // backward jobs
+  bool backward = false;
+  bool adagrad = false;
+  bool bf16_grad = false;
+  uint32_t lr = 0;
+  uint32_t eps = 0;
 };
 
 struct TableDesc {
@@ -70,6 +85,20 @@ struct TableDesc {
   uint64_t offsets = 0;
   uint64_t indices = 0;
   uint64_t weights = 0;
+};
+
+struct BackwardTableDesc {
+  uint32_t table = 0;
+  bool factors = false;
+  uint32_t unique_count = 0;
+  uint64_t offsets = 0;
+  uint64_t refs = 0;
+  uint64_t factors_addr = 0;
+  uint64_t rows = 0;
+  uint64_t grad_addr = 0;
+  uint32_t grad_rows = 0;
+  uint32_t grad_pitch = 0;
+  uint64_t state_addr = 0;
 };
 
 // one row of a bag after the placement lookup
@@ -100,7 +129,7 @@ struct ExpectedVector {
 };
 
 // source of a log entry; entries of one source keep their order
-enum class LogSource : uint8_t { kBag, kJob, kOutput };
+enum class LogSource : uint8_t { kBag, kJob, kOutput, kRow, kWrite };
 
 struct LogEntry {
   LogSource source = LogSource::kBag;
@@ -124,6 +153,44 @@ struct JobStatistics {
   uint64_t poisoned_bags = 0;
   // reads of tier lines that hold an injected error, per line
   std::map<uint32_t, uint32_t> faulty_reads;
+  // backward jobs
+  uint64_t rows_updated = 0;
+  uint64_t rows_skipped = 0;
+  std::array<uint64_t, 2> writes{0, 0};
+};
+
+// one write burst of a backward job on a table port
+struct ExpectedWrite {
+  unsigned port = 0;
+  uint64_t address = 0;
+  std::vector<LineBytes> data;
+  std::vector<uint64_t> strobes;
+  uint8_t resp = 0;
+  bool state = false;
+  uint32_t table = 0;
+  uint32_t unique = 0;
+};
+
+// one tier line written by a backward job, with the strobes of the load port
+struct TierWrite {
+  uint32_t line = 0;
+  LineBytes data{};
+  uint64_t strobe = 0;
+};
+
+// a backward bag's references as the model summed them, for the gradient dump
+struct GradientRecord {
+  uint32_t table = 0;
+  uint32_t position = 0;
+  uint32_t unique = 0;
+  uint32_t row = 0;
+  uint32_t dim = 0;
+  bool bf16 = false;
+  bool factors = false;
+  std::vector<uint32_t> refs;
+  std::vector<uint32_t> weights;
+  std::vector<std::vector<uint8_t>> bytes;
+  std::vector<uint32_t> g;
 };
 
 struct JobResult {
@@ -133,7 +200,11 @@ struct JobResult {
   std::vector<ExpectedVector> vectors;
   std::vector<LogEntry> log;
   std::vector<TableDesc> table_list;
+  std::vector<BackwardTableDesc> backward_list;
   JobStatistics stats;
+  std::vector<ExpectedWrite> writes;
+  std::vector<TierWrite> tier_writes;
+  std::vector<GradientRecord> gradients;
   // 64-byte host lines the job may read
   std::vector<uint64_t> read_lines;
 
@@ -149,11 +220,32 @@ struct ModelMemories {
   const SparseMemory* offchip = nullptr;
   const ErrorMap* offchip_errors = nullptr;
   const TierImage* tier = nullptr;
+  // off-chip lines as the model expects them after earlier backward jobs
+  const LineOverlay* offchip_overlay = nullptr;
+  const ErrorMap* offchip_write_errors = nullptr;
 };
 
 uint32_t row_bytes(RowFormat format, uint32_t dim);
 uint32_t row_lines(RowFormat format, uint32_t dim);
 uint32_t output_beats(bool bf16_out, uint32_t dim);
+
+// backward arithmetic: term i into partial i mod 4, then (p0 + p1) + (p2 + p3)
+std::vector<uint32_t> gradient_sum(const std::vector<std::vector<uint32_t>>& terms, uint32_t dim);
+// sum of g[e]^2: lane e mod 16, beat e / 16 into partial beat mod 4, lanes in a balanced tree
+uint32_t adagrad_square_sum(const std::vector<uint32_t>& g);
+struct OptimizerStep {
+  std::vector<uint32_t> w;
+  uint32_t state = 0;
+  uint32_t square_sum = 0;
+  uint32_t multiplier = 0;
+};
+OptimizerStep optimizer_step(bool adagrad, const std::vector<uint32_t>& w, const std::vector<uint32_t>& g,
+                             uint32_t state, uint32_t lr, uint32_t eps);
+// FP32 values into a row of the format (BF16 and FP16 rounded to nearest even)
+void pack_row(RowFormat format, const std::vector<uint32_t>& values, uint8_t* bytes);
+uint32_t gradient_lines(uint32_t dim, bool bf16);
+// the pitch and alignment rules of the table-list check
+bool backward_pitch_ok(const BackwardTableDesc& table, uint32_t dim, bool bf16);
 
 class ReferenceModel {
  public:
@@ -165,11 +257,17 @@ class ReferenceModel {
   uint32_t tier_lines() const { return tier_lines_; }
 
   RowLookup lookup(const MapEntry& entry, uint32_t index) const;
+  // forward or backward by the descriptor's kind
   JobResult run_job(const JobDesc& job, const ModelMemories& memories) const;
 
   // decoders supplied by the spec layer
   using TableDecoder = TableDesc (*)(const uint8_t* raw);
+  using BackwardDecoder = BackwardTableDesc (*)(const uint8_t* raw);
   void set_table_decoder(TableDecoder decoder) { decode_table_ = decoder; }
+  void set_backward_decoder(BackwardDecoder decoder) { decode_backward_ = decoder; }
+
+  // keep each updated bag's references and g in JobResult::gradients
+  bool collect_gradients = false;
 
   // a test-construction fault (reading a tier line that was never loaded)
   mutable std::vector<std::string> faults;
@@ -178,6 +276,12 @@ class ReferenceModel {
   uint32_t tier_lines_;
   std::array<std::array<MapEntry, kTables>, 2> map_{};
   TableDecoder decode_table_ = nullptr;
+  BackwardDecoder decode_backward_ = nullptr;
+
+  JobResult run_forward(const JobDesc& job, const ModelMemories& memories) const;
+  JobResult run_backward(const JobDesc& job, const ModelMemories& memories) const;
+  // off-chip bytes through the overlay; a byte the overlay leaves unknown is a fault
+  void read_offchip(const ModelMemories& memories, uint64_t address, uint8_t* data, size_t bytes) const;
 
   std::vector<uint32_t> pool_bag(const JobDesc& job, const TableDesc& table, const MapEntry& entry,
                                  const std::vector<uint32_t>& indices,

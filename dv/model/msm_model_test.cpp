@@ -121,10 +121,16 @@ struct Fixture {
   msm::TierImage tier{1024};
   msm::ReferenceModel model{1024};
 
-  Fixture() { model.set_table_decoder(msm::decode_table); }
+  msm::LineOverlay overlay;
+  msm::ErrorMap write_errors;
+
+  Fixture() {
+    model.set_table_decoder(msm::decode_table);
+    model.set_backward_decoder(msm::decode_backward_table);
+  }
 
   msm::ModelMemories memories() const {
-    return msm::ModelMemories{&host, &host_errors, &offchip, &offchip_errors, &tier};
+    return msm::ModelMemories{&host, &host_errors, &offchip, &offchip_errors, &tier, &overlay, &write_errors};
   }
 
   void table(uint32_t position, uint32_t number, msm::PoolMode mode) {
@@ -774,6 +780,457 @@ void test_register_header() {
 #endif
 }
 
+
+void test_backward_arithmetic() {
+  using msm::fp32_div;
+  using msm::fp32_sqrt;
+  using msm::fp32_sub;
+  CHECK_EQ(fp32_sqrt(0x40000000), 0x3FB504F3u);  // sqrt 2 correctly rounded
+  CHECK_EQ(fp32_sqrt(0x00000001), 0x1A3504F3u);  // of the smallest subnormal
+  CHECK_EQ(fp32_sqrt(0x80000000), 0x80000000u);  // sqrt -0 is -0
+  CHECK_EQ(fp32_sqrt(0xBF800000), msm::kCanonicalNan);
+  CHECK_EQ(fp32_sqrt(0x7F800000), 0x7F800000u);
+  CHECK_EQ(fp32_div(0x3F800000, 0x40400000), 0x3EAAAAABu);
+  CHECK_EQ(fp32_div(0x3F800000, 0x00000000), 0x7F800000u);
+  CHECK_EQ(fp32_div(0x00000000, 0x00000000), msm::kCanonicalNan);
+  CHECK_EQ(fp32_div(0x00800000, 0x40000000), 0x00400000u);  // into subnormal
+  CHECK_EQ(fp32_sub(0x3F800000, 0x3F800000), 0x00000000u);  // x - x is +0
+  CHECK_EQ(fp32_sub(0x80000000, 0x00000000), 0x80000000u);  // -0 - +0 is -0
+  CHECK_EQ(fp32_sub(0x00000002, 0x00000001), 0x00000001u);
+  CHECK_EQ(fp32_sub(0x7F800000, 0x7F800000), msm::kCanonicalNan);
+
+  // FP16 rounding, checked by hand and against the compiler's _Float16
+  CHECK_EQ(msm::fp32_to_fp16_rne(0x477FE000), uint16_t{0x7BFF});  // 65504
+  CHECK_EQ(msm::fp32_to_fp16_rne(0x477FF000), uint16_t{0x7C00});  // tie above max overflows
+  CHECK_EQ(msm::fp32_to_fp16_rne(0x477FEFFF), uint16_t{0x7BFF});
+  CHECK_EQ(msm::fp32_to_fp16_rne(0xC77FF000), uint16_t{0xFC00});
+  CHECK_EQ(msm::fp32_to_fp16_rne(0x33800000), uint16_t{0x0001});  // 2^-24
+  CHECK_EQ(msm::fp32_to_fp16_rne(0x33000000), uint16_t{0x0000});  // 2^-25 ties to zero
+  CHECK_EQ(msm::fp32_to_fp16_rne(0x33000001), uint16_t{0x0001});
+  CHECK_EQ(msm::fp32_to_fp16_rne(0x33C00000), uint16_t{0x0002});  // 1.5 ulp ties to even
+  CHECK_EQ(msm::fp32_to_fp16_rne(0x387FE000), uint16_t{0x0400});  // subnormal rounds into normal
+  CHECK_EQ(msm::fp32_to_fp16_rne(0x3F801000), uint16_t{0x3C00});
+  CHECK_EQ(msm::fp32_to_fp16_rne(0x3F803000), uint16_t{0x3C02});
+  CHECK_EQ(msm::fp32_to_fp16_rne(0x80000000), uint16_t{0x8000});
+  CHECK_EQ(msm::fp32_to_fp16_rne(0x00000001), uint16_t{0x0000});
+  CHECK_EQ(msm::fp32_to_fp16_rne(0x7F800000), uint16_t{0x7C00});
+  CHECK_EQ(msm::fp32_to_fp16_rne(0xFFC12345), uint16_t{0x7E00});
+#if defined(__FLT16_MAX__)
+  uint32_t mismatches = 0;
+  for (uint64_t bits = 0; bits < (1ull << 32); bits += 0x1235) {
+    const uint32_t f = static_cast<uint32_t>(bits);
+    if (msm::fp32_is_nan(f)) continue;
+    const _Float16 half = static_cast<_Float16>(msm::bits_to_float(f));
+    uint16_t expected;
+    std::memcpy(&expected, &half, 2);
+    if (msm::fp32_to_fp16_rne(f) != expected && ++mismatches <= 4) {
+      std::printf("  fp16 of 0x%08x: 0x%04x, _Float16 0x%04x\n", f, msm::fp32_to_fp16_rne(f), expected);
+    }
+  }
+  CHECK_EQ(mismatches, 0u);
+#endif
+
+  // lane order of the squares: 2^24 and 1 in lane 0 round to 2^24 before
+  // lane 1 adds its 1, where a running sum would reach 2^24 + 2
+  std::vector<uint32_t> g(17, 0);
+  g[0] = 0x45800000;  // 2^12
+  g[16] = 0x3F800000;
+  g[1] = 0x3F800000;
+  CHECK_EQ(msm::adagrad_square_sum(g), 0x4B800000u);
+  // beat 4 shares partial 0 with beat 0, where its square is lost, and beat
+  // 1 has its own; with beats 1 and 4 in one partial the sum is 2^24 + 2
+  g.assign(80, 0);
+  g[0] = 0x45800000;
+  g[64] = 0x3F800000;
+  g[16] = 0x3F800000;
+  CHECK_EQ(msm::adagrad_square_sum(g), 0x4B800000u);
+  // lanes pair in order: (l0 + l1) + (l2 + l3) with l0 = 2^24, l1 = l2 = 1, l3 = 0
+  g.assign(16, 0);
+  g[0] = 0x45800000;
+  g[1] = 0x3F800000;
+  g[2] = 0x3F800000;
+  CHECK_EQ(msm::adagrad_square_sum(g), 0x4B800000u);
+  g[3] = 0x3F800000;
+  CHECK_EQ(msm::adagrad_square_sum(g), 0x4B800001u);
+
+  // SGD: 1 - 0.5 * 0.25
+  msm::OptimizerStep step = msm::optimizer_step(false, {0x3F800000}, {0x3E800000}, 0, 0x3F000000, 0);
+  CHECK_EQ(step.w[0], 0x3F600000u);
+  // Adagrad, D = 1: q = 4, a' = 0 + 4 R[1], m = 1 / (2 + 0), w' = 3 - 0.5 * 2
+  step = msm::optimizer_step(true, {0x40400000}, {0x40000000}, 0, 0x3F800000, 0);
+  CHECK_EQ(step.square_sum, 0x40800000u);
+  CHECK_EQ(step.state, 0x40800000u);
+  CHECK_EQ(step.multiplier, 0x3F000000u);
+  CHECK_EQ(step.w[0], 0x40000000u);
+  // D = 4: q = 4, q R[4] = 1, a' = 3 + 1, m = 1 / (2 + 2)
+  step = msm::optimizer_step(true, std::vector<uint32_t>(4, 0x3F800000), std::vector<uint32_t>(4, 0x3F800000),
+                             0x40400000, 0x3F800000, 0x40000000);
+  CHECK_EQ(step.state, 0x40800000u);
+  CHECK_EQ(step.multiplier, 0x3E800000u);
+  CHECK_EQ(step.w[3], 0x3F400000u);
+  // D = 3: 3 R[3] = 1.00000003 rounds to 1, sqrt(1 + 1) correctly rounded
+  step = msm::optimizer_step(true, std::vector<uint32_t>(3, 0), std::vector<uint32_t>(3, 0x3F800000), 0x3F800000,
+                             0x3F800000, 0);
+  CHECK_EQ(step.state, 0x40000000u);
+  CHECK_EQ(step.multiplier, msm::fp32_div(0x3F800000, 0x3FB504F3));
+  CHECK_EQ(step.multiplier, 0x3F3504F3u);
+  // a negative state gives NaN everywhere, canonical in each format
+  step = msm::optimizer_step(true, {0x3F800000}, {0x3F800000}, 0xC0000000, 0x3F800000, 0);
+  CHECK_EQ(step.multiplier, msm::kCanonicalNan);
+  CHECK_EQ(step.w[0], msm::kCanonicalNan);
+  uint8_t packed[4] = {};
+  msm::pack_row(msm::RowFormat::kFp16, step.w, packed);
+  CHECK_EQ(packed[0] | (packed[1] << 8), 0x7E00);
+  msm::pack_row(msm::RowFormat::kBf16, step.w, packed);
+  CHECK_EQ(packed[0] | (packed[1] << 8), 0x7FC0);
+  // subnormal row values are kept
+  step = msm::optimizer_step(false, {0x00000002}, {0x00000001}, 0, 0x3F800000, 0);
+  CHECK_EQ(step.w[0], 0x00000001u);
+
+  // the gradient sum: 1, 2^24, 1, -2^24, 1 in four partials gives 3
+  std::vector<std::vector<uint32_t>> terms{{0x3F800000}, {0x4B800000}, {0x3F800000}, {0xCB800000}, {0x3F800000}};
+  CHECK_EQ(msm::gradient_sum(terms, 1)[0], 0x40400000u);
+  // a single -0 term gives +0
+  CHECK_EQ(msm::gradient_sum({{0x80000000}}, 1)[0], 0x00000000u);
+}
+
+// a backward job over one table: table descriptor, unique rows, offsets,
+// references and gradients laid out in the fixture's memories
+struct BackwardFixture : Fixture {
+  msm::BackwardTableDesc table;
+  msm::JobDesc job;
+  uint32_t next_ref = 0;
+
+  BackwardFixture(uint32_t number, const msm::MapEntry& entry) {
+    model.set_map(0, number, entry);
+    table.table = number;
+    table.offsets = 0x10000;
+    table.refs = 0x20000;
+    table.factors_addr = 0x30000;
+    table.rows = 0x40000;
+    table.grad_addr = 0x800000;
+    table.grad_rows = 64;
+    table.grad_pitch = 4;
+    table.state_addr = 0x900000;
+    job.tag = 0x51;
+    job.tables = 1;
+    job.table_list = 0x1000;
+    job.backward = true;
+    job.lr = 0x3F800000;
+  }
+
+  void bags(const std::vector<uint32_t>& rows, const std::vector<std::vector<uint32_t>>& refs) {
+    table.unique_count = static_cast<uint32_t>(rows.size());
+    std::vector<uint32_t> offsets{0};
+    std::vector<uint32_t> flat;
+    for (const auto& bag : refs) {
+      flat.insert(flat.end(), bag.begin(), bag.end());
+      offsets.push_back(static_cast<uint32_t>(flat.size()));
+    }
+    host.write(table.rows, rows.data(), 4 * rows.size());
+    host.write(table.offsets, offsets.data(), 4 * offsets.size());
+    if (!flat.empty()) host.write(table.refs, flat.data(), 4 * flat.size());
+    uint8_t raw[64];
+    msm::encode_backward_table(table, raw);
+    host.write(job.table_list, raw, sizeof raw);
+  }
+
+  // FP32 gradient row r with every element v
+  void gradient(uint32_t r, uint32_t dim, uint32_t value) {
+    for (uint32_t e = 0; e < dim; ++e) offchip.write32(table.grad_addr + 64ull * table.grad_pitch * r + 4 * e, value);
+  }
+
+  msm::JobResult run() { return model.run_job(job, memories()); }
+};
+
+void test_backward_encoding() {
+  msm::JobDesc job;
+  job.tag = 0x4321;
+  job.backward = true;
+  job.adagrad = true;
+  job.bf16_grad = true;
+  job.lr = 0x3C23D70A;
+  job.eps = 0x322BCC77;
+  job.tables = 3;
+  const msm::DescriptorWords words = msm::encode_job(job);
+  CHECK_EQ(words[0], 0x00704321u);
+  CHECK_EQ(words[10], 0x3C23D70Au);
+  CHECK_EQ(words[11], 0x322BCC77u);
+  const msm::JobDesc back = msm::decode_job(words);
+  CHECK_EQ(back.backward && back.adagrad && back.bf16_grad, true);
+  CHECK_EQ(back.eps, job.eps);
+
+  msm::BackwardTableDesc table;
+  table.table = 0xA5;
+  table.factors = true;
+  table.unique_count = 0xFFFFFF;
+  table.offsets = 0x123456789ABC;
+  table.refs = 0x0000DEADBEE0;
+  table.factors_addr = 0xFFFFFFFFFFFC;
+  table.rows = 0x000100000004;
+  table.grad_addr = 0x7FFFFFFFFFC0;
+  table.grad_rows = 0xFFFFFFFF;
+  table.grad_pitch = 16;
+  table.state_addr = 0x000000001000;
+  uint8_t raw[64];
+  msm::encode_backward_table(table, raw);
+  uint32_t w[16];
+  std::memcpy(w, raw, 64);
+  CHECK_EQ(w[0], 0x000004A5u);
+  CHECK_EQ(w[1], 0x00FFFFFFu);
+  CHECK_EQ(w[2], 0x56789ABCu);
+  CHECK_EQ(w[3], 0x00001234u);
+  CHECK_EQ(w[8], 0x00000004u);
+  CHECK_EQ(w[9], 0x00000001u);
+  CHECK_EQ(w[11], 0x00007FFFu);
+  CHECK_EQ(w[12], 0xFFFFFFFFu);
+  CHECK_EQ(w[13], 0x00000010u);
+  CHECK_EQ(w[14], 0x00001000u);
+  const msm::BackwardTableDesc decoded = msm::decode_backward_table(raw);
+  CHECK_EQ(decoded.factors_addr, table.factors_addr);
+  CHECK_EQ(decoded.grad_pitch, 16u);
+  CHECK_EQ(decoded.factors, true);
+  CHECK_EQ(msm::job_status_value(0x51, msm::kCauseWrResp), 0x00511000u);
+  CHECK_EQ(msm::decode_log(0x00000305, 0x00511F00).cause, 0x1F00u);
+}
+
+void test_backward_table_check() {
+  msm::MapEntry entry;
+  entry.dim = 100;  // FP32 gradients take 7 lines, BF16 ones 4
+  entry.count = 1;
+  entry.ranges[0] = msm::Range{99, msm::Tier::kOffChip, msm::RowFormat::kFp32, 8, 0x4000};
+  BackwardFixture fixture(12, entry);
+  fixture.bags({1}, {{0}});
+  fixture.gradient(0, 100, 0);
+  auto outcome = [&](uint32_t pitch, uint64_t grad_addr, bool bf16) {
+    fixture.table.grad_pitch = pitch;
+    fixture.table.grad_addr = grad_addr;
+    fixture.job.bf16_grad = bf16;
+    fixture.bags({1}, {{0}});
+    return fixture.run().err;
+  };
+  CHECK_EQ(outcome(8, 0x800000, false), 0u);
+  CHECK_EQ(outcome(4, 0x800000, false), uint32_t{msm::kCauseTableBad});  // below 7 lines
+  CHECK_EQ(outcome(4, 0x800000, true), 0u);
+  CHECK_EQ(outcome(16, 0x800000 + 64 * 8, false), uint32_t{msm::kCauseTableBad});  // not aligned to 16 lines
+  CHECK_EQ(outcome(16, 0x800000 + 64 * 16 + 63, false), 0u);  // bits 5:0 ignored
+  CHECK_EQ(outcome(12, 0x800000, false), uint32_t{msm::kCauseTableBad});
+  CHECK_EQ(outcome(32, 0x800000, false), uint32_t{msm::kCauseTableBad});
+  CHECK_EQ(outcome(0, 0x800000, false), uint32_t{msm::kCauseTableBad});
+  const msm::JobResult aborted = fixture.run();
+  CHECK_EQ(aborted.aborted, true);
+  CHECK_EQ(aborted.log.size(), size_t{1});
+  CHECK_EQ(aborted.log[0].table, 12u);
+  CHECK_EQ(aborted.stats.bags, uint64_t{0});
+  outcome(8, 0x800000, false);
+  fixture.host_errors.set(0x1000, 2);
+  CHECK_EQ(fixture.run().err, uint32_t{msm::kCauseTlistResp});
+  fixture.host_errors.clear();
+  fixture.job.tables = 0;
+  CHECK_EQ(fixture.run().err, uint32_t{msm::kCauseTableBad});
+  // every unique row without references: success, nothing read or written
+  fixture.job.tables = 1;
+  fixture.bags({1, 2}, {{}, {}});
+  const msm::JobResult empty = fixture.run();
+  CHECK_EQ(empty.err, 0u);
+  CHECK_EQ(empty.stats.bags + empty.stats.rows_skipped + empty.writes.size(), uint64_t{0});
+}
+
+void test_backward_sgd_writes() {
+  // FP16 rows of 40 elements (80 bytes, 2 lines), stride 2, off-chip and on chip
+  msm::MapEntry entry;
+  entry.dim = 40;
+  entry.count = 2;
+  entry.ranges[0] = msm::Range{9, msm::Tier::kOffChip, msm::RowFormat::kFp16, 2, 0x4000};
+  entry.ranges[1] = msm::Range{19, msm::Tier::kOnChip, msm::RowFormat::kFp16, 2, 100};
+  BackwardFixture fixture(7, entry);
+  for (uint32_t row = 0; row < 10; ++row) {
+    for (uint32_t e = 0; e < 40; ++e) fixture.offchip.write((0x4000 + 2 * row) * 64 + 2 * e, "\x00\x3c", 2);  // 1.0
+  }
+  uint8_t line[64];
+  for (unsigned b = 0; b < 64; b += 2) {
+    line[b] = 0x00;
+    line[b + 1] = 0x40;  // 2.0
+  }
+  for (uint32_t l = 100; l < 120; ++l) fixture.tier.write_line(l, line, ~0ull);
+  // row 3 off-chip: refs 0, 1, 2, 3, 4 hold 1, 2^24, 1, -2^24, 1 (g = 3);
+  // row 12 on chip: ref 5 holds 0.25
+  const uint32_t values[6] = {0x3F800000, 0x4B800000, 0x3F800000, 0xCB800000, 0x3F800000, 0x3E800000};
+  for (uint32_t r = 0; r < 6; ++r) fixture.gradient(r, 40, values[r]);
+  fixture.job.lr = 0x3E000000;  // 0.125
+  fixture.bags({3, 12}, {{0, 1, 2, 3, 4}, {5}});
+  const msm::JobResult result = fixture.run();
+  CHECK_EQ(result.err, 0u);
+  CHECK_EQ(result.stats.bags, uint64_t{2});
+  CHECK_EQ(result.stats.rows_updated, uint64_t{2});
+  CHECK_EQ(result.stats.rows_onchip, uint64_t{1});
+  CHECK_EQ(result.stats.rows_offchip, uint64_t{7});
+  CHECK_EQ(result.writes.size(), size_t{1});
+  const msm::ExpectedWrite& write = result.writes[0];
+  CHECK_EQ(write.address, uint64_t{(0x4000 + 6) * 64});
+  CHECK_EQ(write.port, msm::table_port(0x4006));
+  CHECK_EQ(write.data.size(), size_t{2});
+  CHECK_EQ(write.strobes[0], ~0ull);
+  CHECK_EQ(write.strobes[1], 0xFFFFull);
+  // 1 - 0.125 * 3 = 0.625, FP16 0x3900
+  CHECK_EQ(write.data[0][0] | (write.data[0][1] << 8), 0x3900);
+  CHECK_EQ(write.data[1][14] | (write.data[1][15] << 8), 0x3900);
+  CHECK_EQ(write.data[1][16], 0);
+  // the tier row: 2 - 0.125 * 0.25 = 1.96875, FP16 0x3FE0; its second line is partial
+  CHECK_EQ(result.tier_writes.size(), size_t{2});
+  CHECK_EQ(result.tier_writes[0].line, 100u + 2 * 2);
+  CHECK_EQ(result.tier_writes[0].strobe, ~0ull);
+  CHECK_EQ(result.tier_writes[1].strobe, 0xFFFFull);
+  CHECK_EQ(result.tier_writes[1].data[0] | (result.tier_writes[1].data[1] << 8), 0x3FE0);
+
+  // a forward job reading row 3 through the overlay sees the update
+  fixture.overlay.write(0x4006, write.data[0].data(), write.strobes[0], false, fixture.offchip);
+  fixture.overlay.write(0x4007, write.data[1].data(), write.strobes[1], false, fixture.offchip);
+  fixture.Fixture::table(0, 7, msm::PoolMode::kSum);
+  const uint32_t offsets[2] = {0, 1};
+  fixture.host.write(0x10000, offsets, sizeof offsets);
+  const uint32_t index = 3;
+  fixture.host.write(0x20000, &index, 4);
+  msm::JobDesc forward;
+  forward.batch = 1;
+  forward.tables = 1;
+  forward.table_list = 0x1000;
+  const msm::JobResult seen = fixture.model.run_job(forward, fixture.memories());
+  uint32_t pooled;
+  std::memcpy(&pooled, seen.vectors[0].data.data(), 4);
+  CHECK_EQ(pooled, 0x3F200000u);
+}
+
+void test_backward_adagrad_state() {
+  // BF16 rows of 64 elements (2 lines), Adagrad with BF16 gradients and factors
+  msm::MapEntry entry;
+  entry.dim = 64;
+  entry.count = 1;
+  entry.ranges[0] = msm::Range{999, msm::Tier::kOffChip, msm::RowFormat::kBf16, 2, 0x6000};
+  BackwardFixture fixture(3, entry);
+  fixture.job.adagrad = true;
+  fixture.job.bf16_grad = true;
+  fixture.job.lr = 0x3F800000;
+  fixture.job.eps = 0x3F800000;
+  fixture.table.grad_pitch = 2;
+  fixture.table.factors = true;
+  fixture.table.state_addr = 0x900008;  // row x's state at word 2 + x of the line
+  for (uint32_t e = 0; e < 64; ++e) {
+    fixture.offchip.write((0x6000 + 2 * 15) * 64 + 2 * e, "\x80\x3f", 2);  // row 15: 1.0
+    fixture.offchip.write(fixture.table.grad_addr + 2 * 64 * 1 + 2 * e, "\x80\x3f", 2);  // ref 1: 1.0
+  }
+  fixture.offchip.write32(0x900008 + 4 * 15, 0x40400000);  // a = 3
+  const float factor = 0.5f;
+  fixture.host.write(fixture.table.factors_addr, &factor, 4);
+  fixture.bags({15}, {{1}});
+  const msm::JobResult result = fixture.run();
+  // g = 0.5, q = 16, q R[64] = 0.25, a' = 3.25, m = 1 / (sqrt(3.25) + 1)
+  CHECK_EQ(result.writes.size(), size_t{2});
+  const msm::ExpectedWrite& state = result.writes[1];
+  CHECK_EQ(state.state, true);
+  CHECK_EQ(state.address, uint64_t{0x900040});
+  CHECK_EQ(state.strobes[0], 0xFull << 4);  // (0x900008 + 60) mod 64 = 4
+  uint32_t stored;
+  std::memcpy(&stored, &state.data[0][4], 4);
+  CHECK_EQ(stored, 0x40500000u);
+  const uint32_t m = msm::fp32_div(0x3F800000, msm::fp32_add(msm::fp32_sqrt(0x40500000), 0x3F800000));
+  const uint32_t w = msm::fp32_sub(0x3F800000, msm::fp32_mul(m, 0x3F000000));
+  CHECK_EQ(result.writes[0].data[0][0] | (result.writes[0].data[0][1] << 8), msm::fp32_to_bf16_rne(w));
+  CHECK_EQ(result.stats.rows_offchip, uint64_t{3});
+}
+
+void test_backward_skip_causes() {
+  // off-chip FP32 rows of D = 16 (one line): range 0 rows 0-9 stride 1 from a
+  // line 4 below a page end, range 1 INT8, range 2 stride 0, range 3 on chip
+  msm::MapEntry entry;
+  entry.dim = 16;
+  entry.count = 4;
+  entry.ranges[0] = msm::Range{9, msm::Tier::kOffChip, msm::RowFormat::kFp32, 1, 0x403C};
+  entry.ranges[1] = msm::Range{19, msm::Tier::kOffChip, msm::RowFormat::kInt8, 0, 0x5000};
+  entry.ranges[2] = msm::Range{29, msm::Tier::kOffChip, msm::RowFormat::kFp32, 0, 0x6000};
+  entry.ranges[3] = msm::Range{39, msm::Tier::kOnChip, msm::RowFormat::kFp32, 1, 1016};
+  BackwardFixture fixture(9, entry);
+  for (uint32_t r = 0; r < 8; ++r) fixture.gradient(r, 16, 0x3F800000);
+  // row 4 crosses nothing (one line); an out-of-range ref, a failed gradient
+  // row, a csr error on a reference, and rows failing each row check
+  fixture.offchip_errors.set(fixture.table.grad_addr + 64 * 4 * 6, 2);
+  fixture.host_errors.set(fixture.table.refs + 64, 2);  // references 16 to 31
+  std::vector<std::vector<uint32_t>> refs{
+      {0},                           // u0 row 1: updated
+      {1, 64},                       // u1 row 2: ref_bad
+      {},                            // u2 row 2 again, no references: passed over
+      {1},                           // u3 row 2: row_order against u2
+      {6},                           // u4 row 5: row_resp on the gradient
+      {0},                           // u5 row 12: INT8 target and stride 0
+      {0},                           // u6 row 25: stride 0
+      {0},                           // u7 row 39: past the tier (1016 + 23 + 1 > 1024 lines)
+      {0},                           // u8 row 40: beyond the table
+      {2, 2, 2, 2, 2, 2, 2, 3},      // u9 row 41: beyond the table, refs 16 to 23 lie in the failed beat
+  };
+  fixture.bags({1, 2, 2, 2, 5, 12, 25, 39, 40, 41}, refs);
+  for (uint32_t l = 1016; l < 1024; ++l) {
+    uint8_t line[64] = {};
+    fixture.tier.write_line(l, line, ~0ull);
+  }
+  const msm::JobResult result = fixture.run();
+  CHECK_EQ(result.err, 0u);
+  CHECK_EQ(result.stats.rows_updated, uint64_t{1});
+  CHECK_EQ(result.stats.rows_skipped, uint64_t{8});
+  CHECK_EQ(result.stats.bags, uint64_t{3});
+  const std::vector<std::pair<uint32_t, uint32_t>> expected{
+      {3, msm::kCauseRowOrder},
+      {5, msm::kCauseTargetFmt | msm::kCauseStrideShort},
+      {6, msm::kCauseStrideShort},
+      {7, msm::kCauseRowAddr},
+      {8, msm::kCauseRowAddr},
+      {9, msm::kCauseRowAddr},
+      {1, msm::kCauseRefBad},
+      {4, msm::kCauseRowResp},
+  };
+  CHECK_EQ(result.log.size(), expected.size());
+  for (const auto& [unique, cause] : expected) {
+    bool found = false;
+    for (const auto& log : result.log) found = found || (log.sample == unique && log.cause == cause);
+    if (!found) std::printf("  no log entry for unique row %u cause 0x%x\n", unique, cause);
+    CHECK_EQ(found, true);
+  }
+
+  // 2-line FP32 rows of D = 32 from line 0x403F: row 0 crosses the page end,
+  // row 1 at 0x4041 does not
+  entry.dim = 32;
+  entry.ranges[0].stride = 2;
+  entry.ranges[0].base = 0x403F;
+  fixture.model.set_map(0, 9, entry);
+  fixture.table.grad_pitch = 2;
+  fixture.host_errors.clear();
+  fixture.offchip_errors.clear();
+  fixture.bags({0, 1}, {{0}, {0}});
+  const msm::JobResult crossing = fixture.run();
+  CHECK_EQ(crossing.stats.rows_updated, uint64_t{1});
+  CHECK_EQ(crossing.log.size(), size_t{1});
+  CHECK_EQ(crossing.log[0].sample, 0u);
+  CHECK_EQ(crossing.log[0].cause, uint32_t{msm::kCauseRowAddr});
+
+  // an error on the unique-row entries is their only cause, with no order
+  // check between them
+  fixture.host_errors.set(fixture.table.rows, 2);
+  fixture.bags({5, 3}, {{0}, {0}});
+  const msm::JobResult failed_rows = fixture.run();
+  CHECK_EQ(failed_rows.log.size(), size_t{2});
+  CHECK_EQ(failed_rows.log[0].cause, uint32_t{msm::kCauseCsrResp});
+  CHECK_EQ(failed_rows.log[1].cause, uint32_t{msm::kCauseCsrResp});
+  fixture.host_errors.clear();
+  // a write error: counted as updated, logged, in the job's status
+  fixture.write_errors.set(0x4042 * 64, 3);
+  fixture.bags({1}, {{0}});
+  const msm::JobResult write_failed = fixture.run();
+  CHECK_EQ(write_failed.err, uint32_t{msm::kCauseWrResp});
+  CHECK_EQ(write_failed.stats.rows_updated, uint64_t{1});
+  CHECK_EQ(write_failed.writes.size(), size_t{1});
+  if (!write_failed.writes.empty()) CHECK_EQ(write_failed.writes[0].resp, uint8_t{3});
+  CHECK_EQ(write_failed.log.size(), size_t{1});
+}
+
 }  // namespace
 
 int main() {
@@ -800,6 +1257,12 @@ int main() {
   run("update_cases", test_update_cases);
   run("history_wrap", test_history_wrap);
   run("history_tag_wrap", test_history_tag_wrap);
+  run("backward_arithmetic", test_backward_arithmetic);
+  run("backward_encoding", test_backward_encoding);
+  run("backward_table_check", test_backward_table_check);
+  run("backward_sgd_writes", test_backward_sgd_writes);
+  run("backward_adagrad_state", test_backward_adagrad_state);
+  run("backward_skip_causes", test_backward_skip_causes);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

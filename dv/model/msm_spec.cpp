@@ -23,7 +23,8 @@ uint64_t address_at(const uint32_t* words, unsigned low) {
 DescriptorWords encode_job(const JobDesc& job) {
   DescriptorWords words{};
   words[0] = (job.tag & 0xFFFF) | ((job.copy & 1) << 16) | (uint32_t{job.memory_mode} << 17) |
-             (uint32_t{job.bf16_out} << 18) | (uint32_t{job.irq} << 19);
+             (uint32_t{job.bf16_out} << 18) | (uint32_t{job.irq} << 19) | (uint32_t{job.backward} << 20) |
+             (uint32_t{job.adagrad} << 21) | (uint32_t{job.bf16_grad} << 22);
   words[1] = job.batch & 0xFFFFFF;
   words[2] = job.tables & 0x1FF;
   words[4] = static_cast<uint32_t>(job.table_list);
@@ -32,6 +33,8 @@ DescriptorWords encode_job(const JobDesc& job) {
   words[7] = static_cast<uint32_t>(job.out_addr >> 32) & 0xFFFF;
   words[8] = static_cast<uint32_t>(job.bitmap_addr);
   words[9] = static_cast<uint32_t>(job.bitmap_addr >> 32) & 0xFFFF;
+  words[10] = job.lr;
+  words[11] = job.eps;
   return words;
 }
 
@@ -42,6 +45,11 @@ JobDesc decode_job(const DescriptorWords& words) {
   job.memory_mode = (words[0] >> 17) & 1;
   job.bf16_out = (words[0] >> 18) & 1;
   job.irq = (words[0] >> 19) & 1;
+  job.backward = (words[0] >> 20) & 1;
+  job.adagrad = (words[0] >> 21) & 1;
+  job.bf16_grad = (words[0] >> 22) & 1;
+  job.lr = words[10];
+  job.eps = words[11];
   job.batch = words[1] & 0xFFFFFF;
   job.tables = words[2] & 0x1FF;
   job.table_list = address_at(words.data(), 4);
@@ -71,6 +79,42 @@ TableDesc decode_table(const uint8_t* raw) {
   table.offsets = address_at(words, 2);
   table.indices = address_at(words, 4);
   table.weights = address_at(words, 6);
+  return table;
+}
+
+void encode_backward_table(const BackwardTableDesc& table, uint8_t* raw) {
+  std::memset(raw, 0, kLineBytes);
+  auto put_address = [&](unsigned word, uint64_t address) {
+    put_word(raw, word, static_cast<uint32_t>(address));
+    put_word(raw, word + 1, static_cast<uint32_t>(address >> 32) & 0xFFFF);
+  };
+  put_word(raw, 0, (table.table & 0xFF) | (uint32_t{table.factors} << 10));
+  put_word(raw, 1, table.unique_count & 0xFFFFFF);
+  put_address(2, table.offsets);
+  put_address(4, table.refs);
+  put_address(6, table.factors_addr);
+  put_address(8, table.rows);
+  put_address(10, table.grad_addr);
+  put_word(raw, 12, table.grad_rows);
+  put_word(raw, 13, table.grad_pitch & 0x1F);
+  put_address(14, table.state_addr);
+}
+
+BackwardTableDesc decode_backward_table(const uint8_t* raw) {
+  uint32_t words[16];
+  for (unsigned w = 0; w < 16; ++w) words[w] = word_at(raw, w);
+  BackwardTableDesc table;
+  table.table = words[0] & 0xFF;
+  table.factors = (words[0] >> 10) & 1;
+  table.unique_count = words[1] & 0xFFFFFF;
+  table.offsets = address_at(words, 2);
+  table.refs = address_at(words, 4);
+  table.factors_addr = address_at(words, 6);
+  table.rows = address_at(words, 8);
+  table.grad_addr = address_at(words, 10);
+  table.grad_rows = words[12];
+  table.grad_pitch = words[13] & 0x1F;
+  table.state_addr = address_at(words, 14);
   return table;
 }
 
@@ -110,14 +154,14 @@ LogEntry decode_log(uint32_t head0, uint32_t head1) {
   LogEntry entry;
   entry.table = head0 & 0xFF;
   entry.sample = head0 >> 8;
-  entry.cause = head1 & 0xFF;
+  entry.cause = head1 & kCauseMask;
   entry.tag = head1 >> 16;
   return entry;
 }
 
 uint32_t tuser_value(uint32_t tag, bool poison) { return ((tag & 0xFFFF) << 1) | (poison ? 1 : 0); }
 
-uint32_t job_status_value(uint32_t tag, uint32_t err) { return ((tag & 0xFFFF) << 16) | (err & 0xFF); }
+uint32_t job_status_value(uint32_t tag, uint32_t err) { return ((tag & 0xFFFF) << 16) | (err & kCauseMask); }
 
 unsigned table_port(uint64_t line) {
   uint64_t bits = (line >> 6) & ((1ull << 36) - 1);

@@ -48,8 +48,20 @@ constexpr uint32_t kErrors = 0x047C;
 constexpr uint32_t kLandOcc = 0x0480;
 constexpr uint32_t kLandPeak = 0x0484;
 constexpr uint32_t kLandPeakMask = 0x7FF;
+constexpr uint32_t kRowsUpdated = 0x0488;
+constexpr uint32_t kRowsSkipped = 0x048C;
+constexpr uint32_t kTbl0Writes = 0x0490;
+constexpr uint32_t kTbl1Writes = 0x0494;
 
+// TB_BWD_PORTS is set by the build once the block has the backward path and
+// its register map (release 2); before that the release 1 map is expected
+#ifdef TB_BWD_PORTS
+constexpr bool kBackwardMap = true;
+constexpr uint32_t kIdValue = 0x4D534D02;
+#else
+constexpr bool kBackwardMap = false;
 constexpr uint32_t kIdValue = 0x4D534D01;
+#endif
 constexpr uint32_t kCtrlEnable = 1u << 0;
 constexpr uint32_t kCtrlStop = 1u << 1;
 constexpr uint32_t kCtrlFullCredit = 1u << 2;
@@ -75,6 +87,8 @@ DescriptorWords encode_job(const JobDesc& job);
 JobDesc decode_job(const DescriptorWords& words);
 void encode_table(const TableDesc& table, uint8_t* raw);
 TableDesc decode_table(const uint8_t* raw);
+void encode_backward_table(const BackwardTableDesc& table, uint8_t* raw);
+BackwardTableDesc decode_backward_table(const uint8_t* raw);
 
 uint32_t encode_map_meta(const MapEntry& entry);
 std::array<uint32_t, reg::kStageWords> encode_map_word(const MapEntry& entry);

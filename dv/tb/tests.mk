@@ -26,8 +26,8 @@ DV_POOL_TESTS := random_mix fp32_rows fp16_rows int8_rows mean_pool weighted_poo
 DV_RTL_FILES := -f rtl/msm_top.f -f rtl/macros/macros.f
 
 DV_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -ffp-contract=off
-DV_MODEL_SRC := $(addprefix $(DV_DIR)/model/,msm_fp.cpp msm_memory.cpp msm_model.cpp msm_regs_model.cpp \
-	msm_sched_model.cpp msm_spec.cpp)
+DV_MODEL_SRC := $(addprefix $(DV_DIR)/model/,msm_fp.cpp msm_memory.cpp msm_model.cpp msm_backward.cpp \
+	msm_regs_model.cpp msm_sched_model.cpp msm_spec.cpp)
 DV_TB_SRC := $(addprefix $(DV_DIR)/tb/,tb_main.cpp tb_env.cpp tb_workload.cpp tb_scenario.cpp tb_backdoor.cpp \
 	tb_tests.cpp tb_tests_jobs.cpp tb_tests_ecc.cpp tb_tests_cover.cpp tb_tests_review.cpp tb_tests_access.cpp \
 	tb_tests_sched.cpp tb_tests_handshake.cpp)
