@@ -6,7 +6,7 @@ PYTHON ?= python3
 POOL_BUILD := $(BUILD)/pool
 POOL_ROUNDTRIP := $(POOL_BUILD)/pool_dump_roundtrip
 
-.PHONY: pool-check-selftest pool-check pnr-report-selftest
+.PHONY: pool-check-selftest pool-check grad-check-selftest pnr-report-selftest
 
 $(POOL_ROUNDTRIP): dv/py/pool_dump_roundtrip.cpp dv/tb/pool_dump.h
 	@mkdir -p $(POOL_BUILD)
@@ -14,6 +14,9 @@ $(POOL_ROUNDTRIP): dv/py/pool_dump_roundtrip.cpp dv/tb/pool_dump.h
 
 pool-check-selftest: $(POOL_ROUNDTRIP)
 	$(PYTHON) dv/py/pool_selftest.py --build $(POOL_BUILD) --roundtrip $(POOL_ROUNDTRIP)
+
+grad-check-selftest:
+	$(PYTHON) dv/py/grad_selftest.py --build $(POOL_BUILD)
 
 # check a dump written by the top-level testbench: make pool-check POOL_DUMP=...
 pool-check:

@@ -262,6 +262,13 @@ void TableMemory::reset() {
   ids_.clear();
   presenting_.reset();
   ar_check_.reset();
+  aw_pending_.clear();
+  w_ahead_.clear();
+  responses_.clear();
+  write_ids_.clear();
+  b_presenting_.reset();
+  aw_check_.reset();
+  w_check_.reset();
 }
 
 void TableMemory::drive() {
@@ -309,6 +316,33 @@ void TableMemory::drive() {
   } else {
     *pins_.rvalid = 0;
   }
+
+#ifdef TB_BWD_PORTS
+  // write data may come ahead of its address; a few such beats are taken
+  constexpr size_t kBeatsAhead = 16;
+  const bool fixed = traffic.table_fixed_latency;
+  awready_ = active && (fixed || random.chance(traffic.table_awready));
+  wready_ = active && w_ahead_.size() < kBeatsAhead && (fixed || random.chance(traffic.table_wready));
+  *pins_.awready = awready_;
+  *pins_.wready = wready_;
+  if (!b_presenting_ && active) {
+    std::vector<size_t> ready;
+    for (size_t i = 0; i < responses_.size(); ++i) {
+      if (responses_[i].ready_cycle <= env_.now()) ready.push_back(i);
+    }
+    if (!ready.empty()) {
+      // across IDs the responses leave in any order
+      b_presenting_ = fixed ? ready.front() : ready[random.below(static_cast<uint32_t>(ready.size()))];
+    }
+  }
+  if (b_presenting_ && active) {
+    *pins_.bvalid = 1;
+    *pins_.bid = responses_[*b_presenting_].id;
+    *pins_.bresp = responses_[*b_presenting_].resp;
+  } else {
+    *pins_.bvalid = 0;
+  }
+#endif
 }
 
 void TableMemory::sample() {
@@ -358,6 +392,97 @@ void TableMemory::sample() {
       reads_.erase(reads_.begin() + static_cast<long>(*presenting_));
     }
     presenting_.reset();
+  }
+
+#ifdef TB_BWD_PORTS
+  const std::string prefix = "tbl" + std::to_string(port_);
+  aw_check_.sample(env_, *pins_.awvalid, awready_,
+                   {*pins_.awid, *pins_.awaddr, *pins_.awlen, *pins_.awsize, *pins_.awburst});
+  std::vector<uint64_t> w_payload = wide_payload(*pins_.wdata);
+  w_payload.push_back(*pins_.wstrb);
+  w_payload.push_back(*pins_.wlast);
+  w_check_.sample(env_, *pins_.wvalid, wready_, w_payload);
+  const bool b_valid = *pins_.bvalid;
+
+  if (*pins_.awvalid && awready_) {
+    TableWrite write;
+    write.id = *pins_.awid;
+    write.address = *pins_.awaddr;
+    write.beats = *pins_.awlen + 1u;
+    const std::string name = prefix + " aw";
+    burst_legal(env_, name.c_str(), write.address, *pins_.awlen, *pins_.awsize, *pins_.awburst);
+    if (write.beats > 16) {
+      std::snprintf(text, sizeof text, "%s: write burst of %u beats", name.c_str(), write.beats);
+      env_.error(text);
+    }
+    if (write_ids_.count(write.id)) {
+      std::snprintf(text, sizeof text, "%s: write id %u reused while outstanding", name.c_str(), write.id);
+      env_.error(text);
+    }
+    if (msm::table_port(write.address / 64) != port_) {
+      std::snprintf(text, sizeof text, "%s: line 0x%llx belongs to port %u", name.c_str(),
+                    static_cast<unsigned long long>(write.address / 64), msm::table_port(write.address / 64));
+      env_.error(text);
+    }
+    write_ids_.insert(write.id);
+    peak_write_ids = std::max<uint32_t>(peak_write_ids, static_cast<uint32_t>(write_ids_.size()));
+    ++write_bursts;
+    aw_pending_.push_back(write);
+  }
+  if (*pins_.wvalid && wready_) {
+    WriteBeat beat;
+    get_wide(*pins_.wdata, beat.data.data());
+    beat.strobe = *pins_.wstrb;
+    beat.last = *pins_.wlast;
+    w_ahead_.push_back(beat);
+  }
+  pair_write_data();
+
+  if (b_presenting_ && b_valid && *pins_.bready) {
+    const WriteResponse response = responses_[*b_presenting_];
+    responses_.erase(responses_.begin() + static_cast<long>(*b_presenting_));
+    b_presenting_.reset();
+    write_ids_.erase(response.id);
+    ++write_responses;
+    env_.note_write_response(port_, response.id);
+  }
+#endif
+}
+
+// beats are given to the accepted write addresses in order; a burst with
+// all its beats is stored (unless its response is an error) and answered
+void TableMemory::pair_write_data() {
+  char text[200];
+  while (!aw_pending_.empty() && !w_ahead_.empty()) {
+    TableWrite& write = aw_pending_.front();
+    const WriteBeat beat = w_ahead_.front();
+    w_ahead_.pop_front();
+    const bool last = write.data.size() + 1 == write.beats;
+    if (beat.last != last) {
+      std::snprintf(text, sizeof text, "tbl%u w: wlast %u on beat %zu of a %u-beat burst at 0x%llx", port_,
+                    beat.last ? 1u : 0u, write.data.size(), write.beats,
+                    static_cast<unsigned long long>(write.address));
+      env_.error(text);
+    }
+    write.data.push_back(beat.data);
+    write.strobes.push_back(beat.strobe);
+    if (!last) continue;
+
+    for (uint32_t b = 0; b < write.beats && !write.resp; ++b) {
+      write.resp = env_.offchip_write_errors.response(write.address + 64ull * b);
+    }
+    env_.note_table_write(port_, write);
+    if (!write.resp) {
+      for (uint32_t b = 0; b < write.beats; ++b) {
+        env_.offchip.write_masked(write.address + 64ull * b, write.data[b].data(), write.strobes[b], 64);
+      }
+    }
+    Traffic& traffic = env_.traffic;
+    const uint64_t latency = traffic.table_fixed_latency
+                                 ? traffic.table_fixed_cycles
+                                 : env_.random().range(traffic.table_b_latency_min, traffic.table_b_latency_max);
+    responses_.push_back(WriteResponse{write.id, write.resp, env_.now() + latency});
+    aw_pending_.pop_front();
   }
 }
 
@@ -723,17 +848,34 @@ Env::Env(uint64_t seed, const std::vector<std::string>& plusargs)
   context_->randSeed(static_cast<int>(seed & 0x7FFFFFFF));
   top_ = std::make_unique<Vmsm_top>(context_.get(), "top");
   Vmsm_top& t = *top_;
-  table0.bind(TablePins{&t.m_axi_tbl0_arid, &t.m_axi_tbl0_araddr, &t.m_axi_tbl0_arlen, &t.m_axi_tbl0_arsize,
-                                 &t.m_axi_tbl0_arburst, &t.m_axi_tbl0_arvalid, &t.m_axi_tbl0_arready,
-                                 &t.m_axi_tbl0_rid, &t.m_axi_tbl0_rdata, &t.m_axi_tbl0_rresp, &t.m_axi_tbl0_rlast,
-                                 &t.m_axi_tbl0_rvalid, &t.m_axi_tbl0_rready});
-  table1.bind(TablePins{&t.m_axi_tbl1_arid, &t.m_axi_tbl1_araddr, &t.m_axi_tbl1_arlen, &t.m_axi_tbl1_arsize,
-                                 &t.m_axi_tbl1_arburst, &t.m_axi_tbl1_arvalid, &t.m_axi_tbl1_arready,
-                                 &t.m_axi_tbl1_rid, &t.m_axi_tbl1_rdata, &t.m_axi_tbl1_rresp, &t.m_axi_tbl1_rlast,
-                                 &t.m_axi_tbl1_rvalid, &t.m_axi_tbl1_rready});
+#ifdef TB_BWD_PORTS
+#define TB_TABLE_PINS(p)                                                                                        \
+  TablePins {                                                                                                   \
+    &t.m_axi_##p##_arid, &t.m_axi_##p##_araddr, &t.m_axi_##p##_arlen, &t.m_axi_##p##_arsize,                    \
+        &t.m_axi_##p##_arburst, &t.m_axi_##p##_arvalid, &t.m_axi_##p##_arready, &t.m_axi_##p##_rid,             \
+        &t.m_axi_##p##_rdata, &t.m_axi_##p##_rresp, &t.m_axi_##p##_rlast, &t.m_axi_##p##_rvalid,                \
+        &t.m_axi_##p##_rready, &t.m_axi_##p##_awid, &t.m_axi_##p##_awaddr, &t.m_axi_##p##_awlen,                \
+        &t.m_axi_##p##_awsize, &t.m_axi_##p##_awburst, &t.m_axi_##p##_awvalid, &t.m_axi_##p##_awready,          \
+        &t.m_axi_##p##_wdata, &t.m_axi_##p##_wstrb, &t.m_axi_##p##_wlast, &t.m_axi_##p##_wvalid,                \
+        &t.m_axi_##p##_wready, &t.m_axi_##p##_bid, &t.m_axi_##p##_bresp, &t.m_axi_##p##_bvalid,                 \
+        &t.m_axi_##p##_bready                                                                                   \
+  }
+#else
+#define TB_TABLE_PINS(p)                                                                                        \
+  TablePins {                                                                                                   \
+    &t.m_axi_##p##_arid, &t.m_axi_##p##_araddr, &t.m_axi_##p##_arlen, &t.m_axi_##p##_arsize,                    \
+        &t.m_axi_##p##_arburst, &t.m_axi_##p##_arvalid, &t.m_axi_##p##_arready, &t.m_axi_##p##_rid,             \
+        &t.m_axi_##p##_rdata, &t.m_axi_##p##_rresp, &t.m_axi_##p##_rlast, &t.m_axi_##p##_rvalid,                \
+        &t.m_axi_##p##_rready                                                                                   \
+  }
+#endif
+  table0.bind(TB_TABLE_PINS(tbl0));
+  table1.bind(TB_TABLE_PINS(tbl1));
+#undef TB_TABLE_PINS
   tier.resize(tier_lines);
   model = msm::ReferenceModel(tier_lines);
   model.set_table_decoder(msm::decode_table);
+  model.set_backward_decoder(msm::decode_backward_table);
   t.i_clk = 0;
   t.i_rst_n = 0;
   for (const auto& arg : plusargs) {
@@ -747,6 +889,11 @@ Env::Env(uint64_t seed, const std::vector<std::string>& plusargs)
     if (arg.rfind("+pooldump=", 0) == 0) {
       pool_dump_ = std::make_unique<PoolDump>();
       if (!pool_dump_->open(arg.substr(10))) error("pool dump: " + pool_dump_->error());
+    }
+    if (arg.rfind("+graddump=", 0) == 0) {
+      grad_dump_ = std::make_unique<GradDump>();
+      if (!grad_dump_->open(arg.substr(10))) error("gradient dump: " + grad_dump_->error());
+      model.collect_gradients = true;
     }
   }
 #if VM_TRACE
@@ -787,13 +934,15 @@ void Env::parse_settings(const std::string& text) {
         {"host_latency_min", &traffic.host_latency_min},   {"host_latency_max", &traffic.host_latency_max},
         {"host_b_latency_max", &traffic.host_b_latency_max}, {"host_fixed_cycles", &traffic.host_fixed_cycles},
         {"table_latency_min", &traffic.table_latency_min}, {"table_latency_max", &traffic.table_latency_max},
-        {"table_fixed_cycles", &traffic.table_fixed_cycles}};
+        {"table_fixed_cycles", &traffic.table_fixed_cycles}, {"table_b_latency_min", &traffic.table_b_latency_min},
+        {"table_b_latency_max", &traffic.table_b_latency_max}};
     const std::map<std::string, double*> shares{
         {"host_arready", &traffic.host_arready},   {"host_rgap", &traffic.host_rgap},
         {"host_awready", &traffic.host_awready},   {"host_wready", &traffic.host_wready},
         {"table_arready", &traffic.table_arready}, {"table_rgap", &traffic.table_rgap},
         {"stream_tready", &traffic.stream_tready}, {"axil_ready", &traffic.axil_ready},
-        {"load_ready", &traffic.load_ready}};
+        {"load_ready", &traffic.load_ready},       {"table_awready", &traffic.table_awready},
+        {"table_wready", &traffic.table_wready}};
     const std::map<std::string, bool*> flags{{"host_interleave", &traffic.host_interleave},
                                              {"host_fixed_latency", &traffic.host_fixed_latency},
                                              {"table_interleave", &traffic.table_interleave},
@@ -818,7 +967,8 @@ void Env::parse_settings(const std::string& text) {
     }
   }
   for (const auto& bounds : {std::pair<const char*, const char*>{"host_latency_min", "host_latency_max"},
-                             std::pair<const char*, const char*>{"table_latency_min", "table_latency_max"}}) {
+                             std::pair<const char*, const char*>{"table_latency_min", "table_latency_max"},
+                             std::pair<const char*, const char*>{"table_b_latency_min", "table_b_latency_max"}}) {
     const double low = setting(bounds.first, 1.0);
     const double high = setting(bounds.second, 1e9);
     if (low > high) error(std::string("setting ") + bounds.first + " above " + bounds.second);
@@ -894,6 +1044,11 @@ void Env::check_reset_outputs() {
       {"s_axi_load_bvalid", t.s_axi_load_bvalid},   {"s_axi_load_arready", t.s_axi_load_arready},
       {"s_axi_load_rvalid", t.s_axi_load_rvalid},   {"m_axis_out_tvalid", t.m_axis_out_tvalid},
       {"o_irq", t.o_irq},
+#ifdef TB_BWD_PORTS
+      {"m_axi_tbl0_awvalid", t.m_axi_tbl0_awvalid}, {"m_axi_tbl0_wvalid", t.m_axi_tbl0_wvalid},
+      {"m_axi_tbl0_bready", t.m_axi_tbl0_bready},   {"m_axi_tbl1_awvalid", t.m_axi_tbl1_awvalid},
+      {"m_axi_tbl1_wvalid", t.m_axi_tbl1_wvalid},   {"m_axi_tbl1_bready", t.m_axi_tbl1_bready},
+#endif
   };
   std::string high;
   for (const auto& [name, value] : outputs) {
@@ -978,6 +1133,10 @@ void Env::reset_all(uint32_t cycles) {
   expected_bags = 0;
   expected_rows_on = 0;
   expected_rows_off = 0;
+  expected_rows_updated = 0;
+  expected_rows_skipped = 0;
+  expected_writes = {0, 0};
+  write_owner_.clear();
   expected_log.clear();
   log_seen.clear();
   expected_ecc_uncorr = 0;
@@ -990,6 +1149,8 @@ void Env::reset_all(uint32_t cycles) {
   for (TableMemory* port : {&table0, &table1}) {
     port->beats = 0;
     port->bursts = 0;
+    port->write_bursts = 0;
+    port->write_responses = 0;
   }
   run(cycles);
   in_reset = false;
@@ -1260,7 +1421,7 @@ unsigned Env::submit(const msm::JobDesc& job, bool advance) {
   const msm::JobDesc& desc = result.desc;
   for (uint64_t line : result.read_lines) host.readable_lines.insert(line);
 
-  if (desc.memory_mode && !result.aborted) {
+  if (desc.memory_mode && !result.aborted && !desc.backward) {
     const uint64_t out_bytes = 64ull * result.total_beats();
     const uint64_t bitmap_bytes = result.bitmap().size();
     if (out_bytes) host.writable.push_back({desc.out_addr, desc.out_addr + out_bytes});
@@ -1271,8 +1432,27 @@ unsigned Env::submit(const msm::JobDesc& job, bool advance) {
       result.log.push_back(msm::LogEntry{msm::LogSource::kOutput, desc.tag, 0, 0, msm::kCauseOutResp});
     }
   }
-  if (pool_dump_) record->dump = dump_entries(result);
-  if (!desc.memory_mode) {
+  if (desc.backward) {
+    // the model's updates become the expected memory for every later job
+    for (const auto& write : result.writes) {
+      for (size_t beat = 0; beat < write.data.size(); ++beat) {
+        offchip_expected.write(write.address / 64 + beat, write.data[beat].data(), write.strobes[beat], write.resp != 0,
+                               offchip);
+      }
+    }
+    for (const auto& write : result.tier_writes) {
+      note_tier_access(write.line, tier.write_line(write.line, write.data.data(), write.strobe));
+      if (!tier.correctable(write.line)) ecc_unread.erase(write.line);
+    }
+    record->write_seen.assign(result.writes.size(), false);
+    record->write_answered.assign(result.writes.size(), false);
+    expected_rows_updated += result.stats.rows_updated;
+    expected_rows_skipped += result.stats.rows_skipped;
+    for (unsigned port = 0; port < 2; ++port) expected_writes[port] += result.stats.writes[port];
+    if (grad_dump_) dump_gradients(result);
+  }
+  if (pool_dump_ && !desc.backward) record->dump = dump_entries(result);
+  if (!desc.memory_mode || desc.backward) {
     for (size_t v = 0; v < result.vectors.size(); ++v) {
       const msm::ExpectedVector& vector = result.vectors[v];
       const DumpEntry* dump = record->dump.empty() ? nullptr : &record->dump[v];
@@ -1281,7 +1461,7 @@ unsigned Env::submit(const msm::JobDesc& job, bool advance) {
   }
   expected_log.insert(expected_log.end(), result.log.begin(), result.log.end());
   expected_errors += result.log.size();
-  expected_bags += result.vectors.size();
+  expected_bags += desc.backward ? result.stats.bags : result.vectors.size();
   expected_rows_on += result.stats.rows_onchip;
   expected_rows_off += result.stats.rows_offchip;
   for (const auto& [line, reads] : result.stats.faulty_reads) note_tier_read(line, reads);
@@ -1318,7 +1498,21 @@ void Env::complete_through(uint32_t consumer) {
                     job.entry, status, expected);
       error(text);
     }
-    if (result.desc.memory_mode && !result.aborted) {
+    if (result.desc.backward) {
+      size_t unseen = 0;
+      size_t unanswered = 0;
+      for (size_t w = 0; w < result.writes.size(); ++w) {
+        if (!job.write_seen[w]) ++unseen;
+        if (!job.write_answered[w]) ++unanswered;
+      }
+      if (unseen || unanswered) {
+        std::snprintf(text, sizeof text,
+                      "backward job %u completed with %zu of its %zu writes not made and %zu not answered",
+                      result.desc.tag, unseen, result.writes.size(), unanswered);
+        error(text);
+      }
+    }
+    if (result.desc.memory_mode && !result.aborted && !result.desc.backward) {
       uint64_t beat = 0;
       for (size_t v = 0, first = 0; v < job.dump.size(); first += result.vectors[v].beats, ++v) {
         std::vector<uint8_t> out(64ull * result.vectors[v].beats);
@@ -1467,6 +1661,21 @@ void Env::check_counters() {
   expect(msm::reg::kOnRows, expected_rows_on, "ON_ROWS");
   expect(msm::reg::kOffRows, expected_rows_off, "OFF_ROWS");
   expect(msm::reg::kMerges, expected_rows_off - table0.bursts - table1.bursts, "MERGES");
+  if (msm::reg::kBackwardMap) {
+    expect(msm::reg::kRowsUpdated, expected_rows_updated, "ROWS_UPDATED");
+    expect(msm::reg::kRowsSkipped, expected_rows_skipped, "ROWS_SKIPPED");
+    expect(msm::reg::kTbl0Writes, table0.write_bursts, "TBL0_WRITES");
+    expect(msm::reg::kTbl1Writes, table1.write_bursts, "TBL1_WRITES");
+  }
+  // write bursts per port as the model placed them
+  for (unsigned port = 0; port < 2; ++port) {
+    const uint64_t seen = port ? table1.write_bursts : table0.write_bursts;
+    if (seen != expected_writes[port]) {
+      std::snprintf(text, sizeof text, "table port %u took %llu write bursts, expected %llu", port,
+                    static_cast<unsigned long long>(seen), static_cast<unsigned long long>(expected_writes[port]));
+      error(text);
+    }
+  }
 
   // a line read again before its scrub lands counts again, so ECC_CORR has a range
   expect(msm::reg::kEccUncorr, expected_ecc_uncorr, "ECC_UNCORR");
@@ -1556,7 +1765,139 @@ void Env::dump_vector(const DumpEntry& entry, const uint8_t* out, size_t bytes) 
   if (!pool_dump_->add_vector(entry.header, entry.rows, out, bytes)) error("pool dump: " + pool_dump_->error());
 }
 
+void Env::dump_gradients(const msm::JobResult& result) {
+  for (const auto& record : result.gradients) {
+    GradDump::Record header;
+    header.tag = static_cast<uint16_t>(result.desc.tag);
+    header.gfmt = record.bf16 ? 1 : 0;
+    header.factors = record.factors;
+    header.unique = record.unique;
+    header.row = record.row;
+    header.table = static_cast<uint16_t>(record.table);
+    header.position = static_cast<uint16_t>(record.position);
+    header.dim = static_cast<uint16_t>(record.dim);
+    if (!grad_dump_->add(header, record.refs, record.weights, record.bytes, record.g)) {
+      error("gradient dump: " + grad_dump_->error());
+    }
+  }
+}
+
+void Env::note_table_write(unsigned port, const TableWrite& write) {
+  char text[240];
+  // jobs complete in order and a backward job's writes all come before the
+  // next job starts, so a write belongs to the oldest job with writes to make
+  auto matches = [&](const msm::ExpectedWrite& expected) {
+    return expected.address == write.address && expected.strobes == write.strobes;
+  };
+  JobRecord* owner = nullptr;
+  size_t index = 0;
+  bool first = true;
+  for (size_t k = jobs_done; k < jobs.size() && !owner; ++k) {
+    JobRecord& record = *jobs[k];
+    if (record.writes_seen == record.result.writes.size()) continue;
+    for (size_t w = 0; w < record.result.writes.size(); ++w) {
+      if (!record.write_seen[w] && matches(record.result.writes[w])) {
+        owner = &record;
+        index = w;
+        break;
+      }
+    }
+    if (!owner) first = false;
+  }
+  if (!owner) {
+    std::snprintf(text, sizeof text, "tbl%u: write of %u beats at 0x%llx (strobes 0x%016llx) matches no update", port,
+                  write.beats, static_cast<unsigned long long>(write.address),
+                  static_cast<unsigned long long>(write.strobes.empty() ? 0 : write.strobes.back()));
+    error(text);
+    // the line's present contents stay the expected ones
+    for (uint32_t b = 0; b < write.beats; ++b) offchip_expected.write(write.address / 64 + b, nullptr, 0, false, offchip);
+    return;
+  }
+  const msm::ExpectedWrite& expected = owner->result.writes[index];
+  if (!first) {
+    std::snprintf(text, sizeof text, "tbl%u: write at 0x%llx of job %u before an earlier job's writes were all made",
+                  port, static_cast<unsigned long long>(write.address), owner->result.desc.tag);
+    error(text);
+  }
+  if (expected.port != port) {
+    std::snprintf(text, sizeof text, "tbl%u: write at 0x%llx on the port other than its read's", port,
+                  static_cast<unsigned long long>(write.address));
+    error(text);
+  }
+  for (uint32_t b = 0; b < write.beats; ++b) {
+    for (unsigned byte = 0; byte < 64; ++byte) {
+      if (((write.strobes[b] >> byte) & 1) && write.data[b][byte] != expected.data[b][byte]) {
+        std::snprintf(text, sizeof text,
+                      "tbl%u: %s write of job %u table %u unique row %u at 0x%llx beat %u byte %u: 0x%02x, expected "
+                      "0x%02x",
+                      port, expected.state ? "state" : "row", owner->result.desc.tag, expected.table, expected.unique,
+                      static_cast<unsigned long long>(write.address), b, byte, write.data[b][byte],
+                      expected.data[b][byte]);
+        error(text);
+        byte = 64;
+        b = write.beats;
+      }
+    }
+  }
+  if (write.resp != expected.resp) error("test construction: write response differs from the model's");
+  owner->write_seen[index] = true;
+  ++owner->writes_seen;
+  write_owner_[{port, write.id}] = {owner, index};
+}
+
+void Env::note_write_response(unsigned port, uint32_t id) {
+  auto found = write_owner_.find({port, id});
+  if (found == write_owner_.end()) return;
+  found->second.first->write_answered[found->second.second] = true;
+  write_owner_.erase(found);
+}
+
+void Env::check_offchip() {
+  char text[200];
+  uint32_t reported = 0;
+  std::vector<uint64_t> lines;
+  for (const auto& [line, entry] : offchip_expected.lines()) lines.push_back(line);
+  std::sort(lines.begin(), lines.end());
+  for (uint64_t line : lines) {
+    const msm::LineOverlay::Entry& entry = *offchip_expected.find(line);
+    uint8_t data[64];
+    offchip.read(line * 64, data, 64);
+    for (unsigned b = 0; b < 64; ++b) {
+      if (((entry.known >> b) & 1) && data[b] != entry.data[b]) {
+        if (reported++ < 8) {
+          std::snprintf(text, sizeof text, "off-chip line 0x%llx byte %u: 0x%02x, expected 0x%02x",
+                        static_cast<unsigned long long>(line), b, data[b], entry.data[b]);
+          error(text);
+        }
+        break;
+      }
+    }
+  }
+  if (reported > 8) error(std::to_string(reported) + " off-chip lines differ in all");
+  reporter.note("off-chip lines compared: " + std::to_string(lines.size()));
+}
+
+void Env::check_tier(uint32_t first_line, uint32_t lines) {
+  uint32_t line = first_line;
+  while (line < first_line + lines) {
+    const uint32_t beats = std::min<uint32_t>(64 - line % 64, first_line + lines - line);
+    read_back(line, beats);
+    line += beats;
+  }
+}
+
+void Env::restore_offchip_line(uint64_t line, const uint8_t* data) {
+  offchip.write(line * 64, data, 64);
+  offchip_expected.restore(line, data);
+}
+
 void Env::close_dump() {
+  if (grad_dump_) {
+    const uint32_t records = grad_dump_->count();
+    if (!grad_dump_->close()) error("gradient dump: " + grad_dump_->error());
+    std::printf("  gradient dump: %u records\n", records);
+    grad_dump_.reset();
+  }
   if (!pool_dump_) return;
   const uint32_t count = pool_dump_->count();
   if (!pool_dump_->close()) error("pool dump: " + pool_dump_->error());
@@ -1583,7 +1924,8 @@ void Env::check_idle() {
   if (!(status & msm::reg::kStatusIdle)) {
     error("STATUS.idle is 0 " + std::to_string(kIdleWait) + " cycles after every job completed (outstanding: host " +
           std::to_string(host.outstanding()) + ", table ports " + std::to_string(table0.outstanding()) + " and " +
-          std::to_string(table1.outstanding()) + ", stream vectors " + std::to_string(sink.pending()) +
+           std::to_string(table1.outstanding()) + " (writes " + std::to_string(table0.writes_outstanding()) + " and " +
+          std::to_string(table1.writes_outstanding()) + "), stream vectors " + std::to_string(sink.pending()) +
           "); landing lines in use meanwhile:" + profile);
   } else {
     reporter.note("STATUS.idle rose " + std::to_string(now() - start) + " cycles after the last completion");

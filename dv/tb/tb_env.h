@@ -15,6 +15,7 @@
 #include "msm_model.h"
 #include "msm_regs_model.h"
 #include "msm_spec.h"
+#include "grad_dump.h"
 #include "pool_dump.h"
 #include "tb_backdoor.h"
 #include "verilated.h"
@@ -77,6 +78,12 @@ struct Traffic {
   bool table_interleave = true;
   bool table_fixed_latency = false;
   uint32_t table_fixed_cycles = 400;
+  // table-port writes of backward jobs; in fixed mode AW and W are always
+  // ready and every write response takes table_fixed_cycles
+  double table_awready = 0.8;
+  double table_wready = 0.8;
+  uint32_t table_b_latency_min = 1;
+  uint32_t table_b_latency_max = 80;
 
   double stream_tready = 0.8;
   double axil_ready = 0.8;
@@ -179,17 +186,56 @@ struct TablePins {
   CData* rlast;
   CData* rvalid;
   CData* rready;
+#ifdef TB_BWD_PORTS
+  CData* awid;
+  QData* awaddr;
+  CData* awlen;
+  CData* awsize;
+  CData* awburst;
+  CData* awvalid;
+  CData* awready;
+  VlWide<16>* wdata;
+  QData* wstrb;
+  CData* wlast;
+  CData* wvalid;
+  CData* wready;
+  CData* bid;
+  CData* bresp;
+  CData* bvalid;
+  CData* bready;
+#endif
 };
 
-// one off-chip table port; both ports read the same off-chip memory
+// a write burst as a table port took it: address, beats and strobes
+struct TableWrite {
+  uint32_t id = 0;
+  uint64_t address = 0;
+  uint32_t beats = 0;
+  std::vector<msm::LineBytes> data;
+  std::vector<uint64_t> strobes;
+  uint8_t resp = 0;
+};
+
+// one off-chip table port; both ports read and write the same off-chip memory
 class TableMemory {
  public:
-  TableMemory(Env& env, unsigned port) : env_(env), port_(port), ar_check_("tbl" + std::to_string(port) + " ar") {}
+  TableMemory(Env& env, unsigned port)
+      : env_(env),
+        port_(port),
+        ar_check_("tbl" + std::to_string(port) + " ar"),
+        aw_check_("tbl" + std::to_string(port) + " aw"),
+        w_check_("tbl" + std::to_string(port) + " w") {}
   void bind(const TablePins& pins) { pins_ = pins; }
   void reset();
   void drive();
   void sample();
-  uint64_t outstanding() const { return reads_.size(); }
+  uint64_t outstanding() const { return reads_.size() + writes_outstanding(); }
+  uint64_t writes_outstanding() const { return aw_pending_.size() + w_ahead_.size() + responses_.size(); }
+
+  // writes: bursts accepted on AW, responses accepted on B
+  uint64_t write_bursts = 0;
+  uint64_t write_responses = 0;
+  uint32_t peak_write_ids = 0;
 
   uint64_t beats = 0;
   uint64_t bursts = 0;
@@ -207,6 +253,27 @@ class TableMemory {
   bool arready_ = false;
   uint64_t order_ = 0;
   StabilityCheck ar_check_;
+
+  struct WriteBeat {
+    msm::LineBytes data{};
+    uint64_t strobe = 0;
+    bool last = false;
+  };
+  struct WriteResponse {
+    uint32_t id = 0;
+    uint8_t resp = 0;
+    uint64_t ready_cycle = 0;
+  };
+  void pair_write_data();
+  std::deque<TableWrite> aw_pending_;
+  std::deque<WriteBeat> w_ahead_;
+  std::vector<WriteResponse> responses_;
+  std::set<uint32_t> write_ids_;
+  std::optional<size_t> b_presenting_;
+  bool awready_ = false;
+  bool wready_ = false;
+  StabilityCheck aw_check_;
+  StabilityCheck w_check_;
 };
 
 // AXI4-Lite manager on the register port, one write and one read at a time,
@@ -339,6 +406,10 @@ struct JobRecord {
   bool completed = false;
   bool write_error = false;
   std::vector<DumpEntry> dump;
+  // backward writes seen on the table ports and answered there
+  std::vector<bool> write_seen;
+  std::vector<bool> write_answered;
+  size_t writes_seen = 0;
 };
 
 class Env {
@@ -406,6 +477,17 @@ class Env {
   void check_idle();
   void describe_bag(unsigned copy, const msm::ExpectedVector& vector);
 
+  // backward jobs: a write burst as a table port took it (before its data is
+  // stored) and its response as the block accepted it
+  void note_table_write(unsigned port, const TableWrite& write);
+  void note_write_response(unsigned port, uint32_t id);
+  // off-chip memory and the tier against what the model expects: every line
+  // a backward job wrote or should have written, and the tier lines given
+  void check_offchip();
+  void check_tier(uint32_t first_line, uint32_t lines);
+  // a line put back by the host after a reset left a backward job's rows undefined
+  void restore_offchip_line(uint64_t line, const uint8_t* data);
+
   // pooled-result dump of the vectors as they leave the block (+pooldump=FILE)
   void dump_vector(const DumpEntry& entry, const uint8_t* out, size_t bytes);
   void close_dump();
@@ -419,6 +501,8 @@ class Env {
   HostMemory host;
   msm::SparseMemory offchip{0};
   msm::ErrorMap offchip_errors;
+  msm::ErrorMap offchip_write_errors;
+  msm::LineOverlay offchip_expected;
   msm::TierImage tier;
   StreamSink sink;
   TableMemory table0;
@@ -442,6 +526,9 @@ class Env {
   uint64_t expected_bags = 0;
   uint64_t expected_rows_on = 0;
   uint64_t expected_rows_off = 0;
+  uint64_t expected_rows_updated = 0;
+  uint64_t expected_rows_skipped = 0;
+  std::array<uint64_t, 2> expected_writes{0, 0};
   std::vector<msm::LogEntry> expected_log;
   uint64_t expected_ecc_uncorr = 0;
   uint64_t ecc_corr_min = 0;
@@ -464,7 +551,8 @@ class Env {
   bool has_setting(const std::string& name) const { return settings_.count(name) != 0; }
 
   msm::ModelMemories memories() const {
-    return msm::ModelMemories{&host.memory, &host.read_errors, &offchip, &offchip_errors, &tier};
+    return msm::ModelMemories{&host.memory,       &host.read_errors, &offchip, &offchip_errors, &tier,
+                              &offchip_expected, &offchip_write_errors};
   }
   void error(const std::string& message) { reporter.error(cycle_, message); }
 
@@ -480,7 +568,12 @@ class Env {
   uint32_t apply_register_settings(uint32_t ctrl);
   void check_register_settings();
 
+  void dump_gradients(const msm::JobResult& result);
+
   std::unique_ptr<PoolDump> pool_dump_;
+  std::unique_ptr<GradDump> grad_dump_;
+  // the job record and write of each table-port write ID in flight
+  std::map<std::pair<unsigned, uint32_t>, std::pair<JobRecord*, size_t>> write_owner_;
   std::map<std::string, double> settings_;
   std::vector<std::function<void()>> traffic_settings_;
   bool register_settings_due_ = false;

@@ -492,7 +492,9 @@ void test_feature_descriptor_fields(Env& env) {
   };
   auto submit_dirty = [&](msm::JobDesc job) {
     msm::DescriptorWords words = msm::encode_job(job);
-    words[0] |= 0xFFF00000u;
+    // bit 20 is the job kind in the backward register map; the backward
+    // fields beside it are ignored by a forward job
+    words[0] |= msm::reg::kBackwardMap ? 0xFFE00000u : 0xFFF00000u;
     words[1] |= 0xFF000000u;
     words[2] |= 0xFFFFFE00u;
     words[3] = static_cast<uint32_t>(random.next());

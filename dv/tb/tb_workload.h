@@ -40,6 +40,7 @@ class Workload {
   uint64_t alloc_host(uint64_t bytes);
   uint64_t alloc_offchip_lines(uint64_t lines, uint64_t align);
   uint32_t alloc_tier_lines(uint32_t lines);
+  uint32_t tier_lines_used() const { return next_tier_line_; }
   void fill_row(msm::RowFormat format, uint32_t dim, uint8_t* bytes, uint32_t lines);
 
   msm::JobDesc build_job(const JobOptions& options, const std::vector<TableUse>& tables, const Bags& bags);

@@ -6,7 +6,7 @@ DV_BUILD ?= $(BUILD)/tb
 DV_SEED ?= 1
 DV_RANDOM_SEEDS ?= 2 3 4 5 6 7 8 9 10 11 12 13
 DV_JOBS ?= 8
-DV_PERF_TESTS := perf_offchip perf_offchip_full_credit perf_mixed perf_mixed_full_credit
+DV_PERF_TESTS := perf_offchip perf_offchip_full_credit perf_mixed perf_mixed_full_credit perf_backward
 DV_PERF_SEEDS ?= 1 2 3
 PYTHON ?= python3
 
@@ -21,17 +21,23 @@ DV_REDUCED_TESTS := registers random_mix random_errors duplicate_rows row_errors
 	sched_tag_wrap
 DV_REDUCED_SEEDS ?= 2 3 4 5
 
-# tests whose pooled vectors are also checked against float64 sums
+# tests whose pooled vectors are also checked against float64 sums, and the
+# backward tests whose aggregated gradients are
 DV_POOL_TESTS := random_mix fp32_rows fp16_rows int8_rows mean_pool weighted_pool
+DV_GRAD_TESTS := backward_formats backward_every_sample backward_duplicate_refs random_backward_stream
 DV_RTL_FILES := -f rtl/msm_top.f -f rtl/macros/macros.f
 
-DV_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -ffp-contract=off
+# the table ports' write channels and the release 2 register map, once the
+# block's port list has them
+DV_BWD_PORTS := $(shell grep -q 'm_axi_tbl0_awvalid' rtl/msm_top.sv 2>/dev/null && echo -DTB_BWD_PORTS)
+
+DV_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -ffp-contract=off $(DV_BWD_PORTS)
 DV_MODEL_SRC := $(addprefix $(DV_DIR)/model/,msm_fp.cpp msm_memory.cpp msm_model.cpp msm_backward.cpp \
 	msm_regs_model.cpp msm_sched_model.cpp msm_spec.cpp)
 DV_TB_SRC := $(addprefix $(DV_DIR)/tb/,tb_main.cpp tb_env.cpp tb_workload.cpp tb_scenario.cpp tb_backdoor.cpp \
 	tb_tests.cpp tb_tests_jobs.cpp tb_tests_ecc.cpp tb_tests_cover.cpp tb_tests_review.cpp tb_tests_access.cpp \
 	tb_tests_sched.cpp tb_tests_handshake.cpp)
-DV_TB_SRC += $(DV_DIR)/tb/tb_tests_features.cpp
+DV_TB_SRC += $(DV_DIR)/tb/tb_tests_features.cpp $(DV_DIR)/tb/tb_tests_backward.cpp
 DV_HEADERS := $(wildcard $(DV_DIR)/model/*.h $(DV_DIR)/tb/*.h)
 
 DV_VERILATOR_FLAGS := --cc --exe --build --assert -Wno-fatal --x-assign unique --x-initial unique \
@@ -39,7 +45,7 @@ DV_VERILATOR_FLAGS := --cc --exe --build --assert -Wno-fatal --x-assign unique -
 	--top-module msm_top -j $(DV_JOBS) -CFLAGS "$(DV_CXXFLAGS) -I$(abspath $(DV_DIR))/model -I$(abspath $(DV_DIR))/tb"
 
 .PHONY: dv-model-test dv-build dv-test dv-perf dv-clean dv-trace-build dv-build-reduced dv-test-reduced \
-	dv-pool-check soak
+	dv-pool-check dv-grad-check soak
 
 $(DV_BUILD)/model_test: $(DV_MODEL_SRC) $(DV_DIR)/model/msm_model_test.cpp $(DV_HEADERS) sw/msm_regs.h
 	@mkdir -p $(DV_BUILD)
@@ -106,6 +112,20 @@ dv-pool-check: dv-build
 		if $(PYTHON) $(DV_DIR)/py/pool_check.py $(DV_BUILD)/pool/$$test.dump > $(DV_BUILD)/pool/$$test.check 2>&1; \
 		then echo "PASS pool check $$test: $$(tail -1 $(DV_BUILD)/pool/$$test.check)"; \
 		else echo "FAIL pool check $$test:"; tail -20 $(DV_BUILD)/pool/$$test.check; status=1; fi; \
+	done; exit $$status
+
+# the model's aggregated gradients of the backward tests against float64 sums
+# of their gradient rows; a missing or empty dump fails the check
+dv-grad-check: dv-build
+	@mkdir -p $(DV_BUILD)/grad
+	@rm -f $(DV_BUILD)/grad/*.dump $(DV_BUILD)/grad/*.log $(DV_BUILD)/grad/*.check
+	@for test in $(DV_GRAD_TESTS); do echo $$test; done | \
+	 xargs -P $(DV_JOBS) -n 1 sh -c '$(DV_BUILD)/obj/tb +test=$$0 +seed=$(DV_SEED) +verilator+rand+reset+2 \
+	   +graddump=$(DV_BUILD)/grad/$$0.dump > $(DV_BUILD)/grad/$$0.log 2>&1; true'
+	@status=0; for test in $(DV_GRAD_TESTS); do \
+		if $(PYTHON) $(DV_DIR)/py/grad_check.py $(DV_BUILD)/grad/$$test.dump > $(DV_BUILD)/grad/$$test.check 2>&1; \
+		then echo "PASS gradient check $$test: $$(tail -1 $(DV_BUILD)/grad/$$test.check)"; \
+		else echo "FAIL gradient check $$test:"; tail -20 $(DV_BUILD)/grad/$$test.check; status=1; fi; \
 	done; exit $$status
 
 # every performance run on several seeds, then the table of figures; a missed
