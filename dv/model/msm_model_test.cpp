@@ -607,7 +607,7 @@ void test_register_model() {
   msm::RegisterModel regs(model);
   std::optional<uint32_t> data;
   CHECK_EQ(regs.read(msm::reg::kId, data), msm::reg::kOkay);
-  CHECK_EQ(*data, 0x4D534D01u);
+  CHECK_EQ(*data, 0x4D534D02u);
   CHECK_EQ(regs.read(0x001C, data), msm::reg::kSlvErr);
   CHECK_EQ(regs.write(0x0408, 1, 0xF), msm::reg::kSlvErr);
   CHECK_EQ(regs.read(msm::reg::kMergeWindow, data), msm::reg::kOkay);
@@ -659,7 +659,10 @@ void test_register_model() {
   CHECK_EQ(data.has_value(), false);
   CHECK_EQ(regs.read(msm::reg::kLandPeak, data), msm::reg::kOkay);
   CHECK_EQ(data.has_value(), false);
-  CHECK_EQ(regs.read(msm::reg::kLandPeak + 4, data), msm::reg::kSlvErr);
+  // the backward counters follow LAND_PEAK, then the map ends
+  CHECK_EQ(regs.read(msm::reg::kLandPeak + 4, data), msm::reg::kOkay);
+  CHECK_EQ(regs.write(msm::reg::kRowsSkipped, 0, 0xF), msm::reg::kSlvErr);
+  CHECK_EQ(regs.read(msm::reg::kTbl1Writes + 4, data), msm::reg::kSlvErr);
   CHECK_EQ(regs.write(msm::reg::kIrqStatus, 3, 0xF), msm::reg::kOkay);
   CHECK_EQ(regs.write(msm::reg::kErrlogPop, 0, 0xF), msm::reg::kOkay);
   CHECK_EQ(regs.read(msm::reg::kErrlogPop + 2, data), msm::reg::kSlvErr);
@@ -774,6 +777,15 @@ void test_register_header() {
   CHECK_EQ(MSM_ERR_OUT_RESP_MASK, uint32_t{msm::kCauseOutResp});
   CHECK_EQ(MSM_TUSER_TAG_MASK, 0x1FFFEu);
   CHECK_EQ(MSM_HOST_ID_INDICES, 2);
+#if defined(MSM_REG_ROWS_UPDATED)
+  CHECK_EQ(MSM_REG_ROWS_UPDATED, msm::reg::kRowsUpdated);
+  CHECK_EQ(MSM_REG_ROWS_SKIPPED, msm::reg::kRowsSkipped);
+  CHECK_EQ(MSM_REG_TBL0_WRITES, msm::reg::kTbl0Writes);
+  CHECK_EQ(MSM_REG_TBL1_WRITES, msm::reg::kTbl1Writes);
+#else
+  std::printf("  register header has no backward counters\n");
+  ++checks_failed;
+#endif
 #else
   std::printf("  register header not found\n");
   ++checks_failed;

@@ -53,15 +53,9 @@ constexpr uint32_t kRowsSkipped = 0x048C;
 constexpr uint32_t kTbl0Writes = 0x0490;
 constexpr uint32_t kTbl1Writes = 0x0494;
 
-// TB_BWD_PORTS is set by the build once the block has the backward path and
-// its register map (release 2); before that the release 1 map is expected
-#ifdef TB_BWD_PORTS
+// release 2: the register map and descriptors of the backward path
 constexpr bool kBackwardMap = true;
 constexpr uint32_t kIdValue = 0x4D534D02;
-#else
-constexpr bool kBackwardMap = false;
-constexpr uint32_t kIdValue = 0x4D534D01;
-#endif
 constexpr uint32_t kCtrlEnable = 1u << 0;
 constexpr uint32_t kCtrlStop = 1u << 1;
 constexpr uint32_t kCtrlFullCredit = 1u << 2;

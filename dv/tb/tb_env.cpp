@@ -1908,8 +1908,18 @@ void Env::close_dump() {
 void Env::check_idle() {
   // idle also waits for the landing buffer to free its slots, in issue order
   const uint64_t start = now();
+  // idle also means no table-port write without its response
+  auto writes_settled = [&] {
+    if (table0.writes_outstanding() || table1.writes_outstanding()) {
+      error("STATUS.idle with table-port writes outstanding (" + std::to_string(table0.writes_outstanding()) + " and " +
+            std::to_string(table1.writes_outstanding()) + ")");
+    }
+  };
   uint32_t status = read(msm::reg::kStatus);
-  if (status & msm::reg::kStatusIdle) return;
+  if (status & msm::reg::kStatusIdle) {
+    writes_settled();
+    return;
+  }
 
   std::string profile;
   uint32_t occupancy = read(msm::reg::kLandOcc);
@@ -1928,6 +1938,7 @@ void Env::check_idle() {
           std::to_string(table1.writes_outstanding()) + "), stream vectors " + std::to_string(sink.pending()) +
           "); landing lines in use meanwhile:" + profile);
   } else {
+    writes_settled();
     reporter.note("STATUS.idle rose " + std::to_string(now() - start) + " cycles after the last completion");
   }
 }
