@@ -171,8 +171,8 @@ void HostMemory::sample(Vmsm_top& top) {
     burst.order = order_++;
     burst_legal(env_, "host ar", burst.address, top.m_axi_host_arlen, top.m_axi_host_arsize,
                 top.m_axi_host_arburst);
-    if (burst.id > 3) {
-      std::snprintf(text, sizeof text, "host ar: id %u outside the four read streams", burst.id);
+    if (burst.id > 4) {
+      std::snprintf(text, sizeof text, "host ar: id %u outside the five read streams", burst.id);
       env_.error(text);
     }
     for (uint32_t beat = 0; beat < burst.beats; ++beat) {

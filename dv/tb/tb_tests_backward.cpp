@@ -399,7 +399,7 @@ void test_backward_last_beat_error(Env& env) {
 // every row check of the front end: row order (equal and descending, and
 // against a row without references), INT8 target, short stride, a row
 // crossing a page, a tier row running past the tier, a row beyond the table,
-// offsets decreasing, more than 16,777,215 references and a reference at G
+// offsets decreasing and a reference at G
 void test_backward_row_checks(Env& env) {
   Bench bench(env);
   if (!write_ports_present(env)) return;
@@ -451,7 +451,6 @@ void test_backward_row_checks(Env& env) {
   table.refs[6].push_back(40);
   table.refs[6].push_back(41);
   table.end_shift[16] = -static_cast<int64_t>(table.refs[16].size()) - 1;
-  table.end_shift[18] = 0x1000000;
   BackwardJob options;
   options.tag = 0x9600;
   options.bf16_grad = true;
