@@ -8,6 +8,9 @@ module msm_rde
     input  logic                     i_rd_valid,
     output logic                     o_rd_ready,
     input  rd_req_t                  i_rd,
+    input  logic                     i_wr_valid,
+    output logic                     o_wr_ready,
+    input  wbeat_t                   i_wr,
     output logic    [  TBL_ID_W-1:0] m_axi0_arid,
     output logic    [    ADDR_W-1:0] m_axi0_araddr,
     output logic    [           7:0] m_axi0_arlen,
@@ -21,6 +24,22 @@ module msm_rde
     input  logic                     m_axi0_rlast,
     input  logic                     m_axi0_rvalid,
     output logic                     m_axi0_rready,
+    output logic    [ TBL_WID_W-1:0] m_axi0_awid,
+    output logic    [    ADDR_W-1:0] m_axi0_awaddr,
+    output logic    [           7:0] m_axi0_awlen,
+    output logic    [           2:0] m_axi0_awsize,
+    output logic    [           1:0] m_axi0_awburst,
+    output logic                     m_axi0_awvalid,
+    input  logic                     m_axi0_awready,
+    output logic    [AXI_DATA_W-1:0] m_axi0_wdata,
+    output logic    [AXI_STRB_W-1:0] m_axi0_wstrb,
+    output logic                     m_axi0_wlast,
+    output logic                     m_axi0_wvalid,
+    input  logic                     m_axi0_wready,
+    input  logic    [ TBL_WID_W-1:0] m_axi0_bid,
+    input  logic    [           1:0] m_axi0_bresp,
+    input  logic                     m_axi0_bvalid,
+    output logic                     m_axi0_bready,
     output logic    [  TBL_ID_W-1:0] m_axi1_arid,
     output logic    [    ADDR_W-1:0] m_axi1_araddr,
     output logic    [           7:0] m_axi1_arlen,
@@ -34,10 +53,29 @@ module msm_rde
     input  logic                     m_axi1_rlast,
     input  logic                     m_axi1_rvalid,
     output logic                     m_axi1_rready,
+    output logic    [ TBL_WID_W-1:0] m_axi1_awid,
+    output logic    [    ADDR_W-1:0] m_axi1_awaddr,
+    output logic    [           7:0] m_axi1_awlen,
+    output logic    [           2:0] m_axi1_awsize,
+    output logic    [           1:0] m_axi1_awburst,
+    output logic                     m_axi1_awvalid,
+    input  logic                     m_axi1_awready,
+    output logic    [AXI_DATA_W-1:0] m_axi1_wdata,
+    output logic    [AXI_STRB_W-1:0] m_axi1_wstrb,
+    output logic                     m_axi1_wlast,
+    output logic                     m_axi1_wvalid,
+    input  logic                     m_axi1_wready,
+    input  logic    [ TBL_WID_W-1:0] m_axi1_bid,
+    input  logic    [           1:0] m_axi1_bresp,
+    input  logic                     m_axi1_bvalid,
+    output logic                     m_axi1_bready,
     output logic    [ TBL_PORTS-1:0] o_beat_valid,
     input  logic    [ TBL_PORTS-1:0] i_beat_ready,
     output lbeat_t                   o_beat        [TBL_PORTS],
     output logic    [ TBL_PORTS-1:0] o_id_ret,
+    output logic    [ TBL_PORTS-1:0] o_wr_done,
+    output logic    [ TBL_PORTS-1:0] o_wr_err,
+    output logic    [ WR_INFO_W-1:0] o_wr_info     [TBL_PORTS],
     output logic    [           9:0] o_latency,
     output logic                     o_idle
 );
@@ -49,6 +87,9 @@ module msm_rde
   logic    [       TBL_PORTS-1:0] req_valid;
   logic    [       TBL_PORTS-1:0] req_ready;
   logic    [       TBL_PORTS-1:0] port_idle;
+  logic    [       TBL_PORTS-1:0] wr_port_valid;
+  logic    [       TBL_PORTS-1:0] wr_port_ready;
+  logic    [       TBL_PORTS-1:0] wr_idle;
 
   // latency probe
   logic                           probe_busy_r;
@@ -147,6 +188,96 @@ module msm_rde
       .o_idle       (port_idle[1])
   );
 
+  // Write beats enter through a skid as well. A burst's later beats follow its
+  // first to the port that the first named.
+  logic   wr_valid;
+  logic   wr_ready;
+  wbeat_t wr;
+  logic   wr_port;
+  logic   wr_port_r;
+
+  msm_skid #(
+      .WIDTH($bits(wbeat_t))
+  ) u_wr_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_wr_valid),
+      .o_ready(o_wr_ready),
+      .i_data (i_wr),
+      .o_valid(wr_valid),
+      .i_ready(wr_ready),
+      .o_data (wr)
+  );
+
+  assign wr_port          = wr.first ? wr.port : wr_port_r;
+  assign wr_port_valid[0] = wr_valid && !wr_port;
+  assign wr_port_valid[1] = wr_valid && wr_port;
+  assign wr_ready         = wr_port_ready[wr_port];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_port_r <= 1'b0;
+    end else if (wr_valid && wr_ready && wr.first) begin
+      wr_port_r <= wr.port;
+    end
+  end
+
+  msm_rde_wr u_wr0 (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_wr_valid   (wr_port_valid[0]),
+      .o_wr_ready   (wr_port_ready[0]),
+      .i_wr         (wr),
+      .m_axi_awid   (m_axi0_awid),
+      .m_axi_awaddr (m_axi0_awaddr),
+      .m_axi_awlen  (m_axi0_awlen),
+      .m_axi_awsize (m_axi0_awsize),
+      .m_axi_awburst(m_axi0_awburst),
+      .m_axi_awvalid(m_axi0_awvalid),
+      .m_axi_awready(m_axi0_awready),
+      .m_axi_wdata  (m_axi0_wdata),
+      .m_axi_wstrb  (m_axi0_wstrb),
+      .m_axi_wlast  (m_axi0_wlast),
+      .m_axi_wvalid (m_axi0_wvalid),
+      .m_axi_wready (m_axi0_wready),
+      .m_axi_bid    (m_axi0_bid),
+      .m_axi_bresp  (m_axi0_bresp),
+      .m_axi_bvalid (m_axi0_bvalid),
+      .m_axi_bready (m_axi0_bready),
+      .o_done       (o_wr_done[0]),
+      .o_err        (o_wr_err[0]),
+      .o_info       (o_wr_info[0]),
+      .o_idle       (wr_idle[0])
+  );
+
+  msm_rde_wr u_wr1 (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_wr_valid   (wr_port_valid[1]),
+      .o_wr_ready   (wr_port_ready[1]),
+      .i_wr         (wr),
+      .m_axi_awid   (m_axi1_awid),
+      .m_axi_awaddr (m_axi1_awaddr),
+      .m_axi_awlen  (m_axi1_awlen),
+      .m_axi_awsize (m_axi1_awsize),
+      .m_axi_awburst(m_axi1_awburst),
+      .m_axi_awvalid(m_axi1_awvalid),
+      .m_axi_awready(m_axi1_awready),
+      .m_axi_wdata  (m_axi1_wdata),
+      .m_axi_wstrb  (m_axi1_wstrb),
+      .m_axi_wlast  (m_axi1_wlast),
+      .m_axi_wvalid (m_axi1_wvalid),
+      .m_axi_wready (m_axi1_wready),
+      .m_axi_bid    (m_axi1_bid),
+      .m_axi_bresp  (m_axi1_bresp),
+      .m_axi_bvalid (m_axi1_bvalid),
+      .m_axi_bready (m_axi1_bready),
+      .o_done       (o_wr_done[1]),
+      .o_err        (o_wr_err[1]),
+      .o_info       (o_wr_info[1]),
+      .o_idle       (wr_idle[1])
+  );
+
   // latency probe: one burst at a time, from its AR handshake to its first R beat
   assign ar0_fire   = m_axi0_arvalid && m_axi0_arready;
   assign ar1_fire   = m_axi1_arvalid && m_axi1_arready;
@@ -189,7 +320,7 @@ module msm_rde
   end
 
   assign o_latency = latency_r;
-  assign o_idle    = &port_idle && !rd_valid;
+  assign o_idle    = &port_idle && !rd_valid && &wr_idle && !wr_valid;
 
 `ifndef SYNTHESIS
   a_rd_stable :
@@ -199,6 +330,11 @@ module msm_rde
   ));
   a_one_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(req_valid[0] && req_valid[1]));
+  a_wr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr_valid && !o_wr_ready |=> i_wr_valid && $stable(
+      i_wr
+  ));
 `endif
 
 endmodule

@@ -25,6 +25,7 @@ rtl/msm_frontend.sv
 rtl/msm_sched_hist.sv
 rtl/msm_sched.sv
 rtl/msm_rde_port.sv
+rtl/msm_rde_wr.sv
 rtl/msm_rde.sv
 rtl/msm_reducer_accum.sv
 rtl/msm_reducer_combine.sv
