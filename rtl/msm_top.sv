@@ -71,6 +71,22 @@ module msm_top
   input  logic                   m_axi_tbl0_rlast,
   input  logic                   m_axi_tbl0_rvalid,
   output logic                   m_axi_tbl0_rready,
+  output logic [TBL_WID_W-1:0]   m_axi_tbl0_awid,
+  output logic [ADDR_W-1:0]      m_axi_tbl0_awaddr,
+  output logic [7:0]             m_axi_tbl0_awlen,
+  output logic [2:0]             m_axi_tbl0_awsize,
+  output logic [1:0]             m_axi_tbl0_awburst,
+  output logic                   m_axi_tbl0_awvalid,
+  input  logic                   m_axi_tbl0_awready,
+  output logic [AXI_DATA_W-1:0]  m_axi_tbl0_wdata,
+  output logic [AXI_STRB_W-1:0]  m_axi_tbl0_wstrb,
+  output logic                   m_axi_tbl0_wlast,
+  output logic                   m_axi_tbl0_wvalid,
+  input  logic                   m_axi_tbl0_wready,
+  input  logic [TBL_WID_W-1:0]   m_axi_tbl0_bid,
+  input  logic [1:0]             m_axi_tbl0_bresp,
+  input  logic                   m_axi_tbl0_bvalid,
+  output logic                   m_axi_tbl0_bready,
 
   // off-chip tables, port 1
   output logic [TBL_ID_W-1:0]    m_axi_tbl1_arid,
@@ -86,6 +102,22 @@ module msm_top
   input  logic                   m_axi_tbl1_rlast,
   input  logic                   m_axi_tbl1_rvalid,
   output logic                   m_axi_tbl1_rready,
+  output logic [TBL_WID_W-1:0]   m_axi_tbl1_awid,
+  output logic [ADDR_W-1:0]      m_axi_tbl1_awaddr,
+  output logic [7:0]             m_axi_tbl1_awlen,
+  output logic [2:0]             m_axi_tbl1_awsize,
+  output logic [1:0]             m_axi_tbl1_awburst,
+  output logic                   m_axi_tbl1_awvalid,
+  input  logic                   m_axi_tbl1_awready,
+  output logic [AXI_DATA_W-1:0]  m_axi_tbl1_wdata,
+  output logic [AXI_STRB_W-1:0]  m_axi_tbl1_wstrb,
+  output logic                   m_axi_tbl1_wlast,
+  output logic                   m_axi_tbl1_wvalid,
+  input  logic                   m_axi_tbl1_wready,
+  input  logic [TBL_WID_W-1:0]   m_axi_tbl1_bid,
+  input  logic [1:0]             m_axi_tbl1_bresp,
+  input  logic                   m_axi_tbl1_bvalid,
+  output logic                   m_axi_tbl1_bready,
 
   // on-chip tier load
   input  logic [LOAD_ID_W-1:0]   s_axi_load_awid,
@@ -183,6 +215,19 @@ module msm_top
   logic [TBL_PORTS-1:0] lbeat_valid;
   logic [TBL_PORTS-1:0] lbeat_ready;
   lbeat_t    lbeat [TBL_PORTS];
+
+  // write-back to the table ports; no unit drives it yet, so it is tied idle
+  logic      opt_wr_valid;
+  wbeat_t    opt_wr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      opt_wr_ready;
+  logic [TBL_PORTS-1:0] wr_done;
+  logic [TBL_PORTS-1:0] wr_err;
+  logic [WR_INFO_W-1:0] wr_info [TBL_PORTS];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign opt_wr_valid = 1'b0;
+  assign opt_wr       = '0;
 
   // reducers and merger
   logic      off_rb_valid;
@@ -386,6 +431,9 @@ module msm_top
     .i_rd_valid     (rd_valid),
     .o_rd_ready     (rd_ready),
     .i_rd           (rd_req),
+    .i_wr_valid     (opt_wr_valid),
+    .o_wr_ready     (opt_wr_ready),
+    .i_wr           (opt_wr),
     .m_axi0_arid    (m_axi_tbl0_arid),
     .m_axi0_araddr  (m_axi_tbl0_araddr),
     .m_axi0_arlen   (m_axi_tbl0_arlen),
@@ -399,6 +447,22 @@ module msm_top
     .m_axi0_rlast   (m_axi_tbl0_rlast),
     .m_axi0_rvalid  (m_axi_tbl0_rvalid),
     .m_axi0_rready  (m_axi_tbl0_rready),
+    .m_axi0_awid    (m_axi_tbl0_awid),
+    .m_axi0_awaddr  (m_axi_tbl0_awaddr),
+    .m_axi0_awlen   (m_axi_tbl0_awlen),
+    .m_axi0_awsize  (m_axi_tbl0_awsize),
+    .m_axi0_awburst (m_axi_tbl0_awburst),
+    .m_axi0_awvalid (m_axi_tbl0_awvalid),
+    .m_axi0_awready (m_axi_tbl0_awready),
+    .m_axi0_wdata   (m_axi_tbl0_wdata),
+    .m_axi0_wstrb   (m_axi_tbl0_wstrb),
+    .m_axi0_wlast   (m_axi_tbl0_wlast),
+    .m_axi0_wvalid  (m_axi_tbl0_wvalid),
+    .m_axi0_wready  (m_axi_tbl0_wready),
+    .m_axi0_bid     (m_axi_tbl0_bid),
+    .m_axi0_bresp   (m_axi_tbl0_bresp),
+    .m_axi0_bvalid  (m_axi_tbl0_bvalid),
+    .m_axi0_bready  (m_axi_tbl0_bready),
     .m_axi1_arid    (m_axi_tbl1_arid),
     .m_axi1_araddr  (m_axi_tbl1_araddr),
     .m_axi1_arlen   (m_axi_tbl1_arlen),
@@ -412,10 +476,29 @@ module msm_top
     .m_axi1_rlast   (m_axi_tbl1_rlast),
     .m_axi1_rvalid  (m_axi_tbl1_rvalid),
     .m_axi1_rready  (m_axi_tbl1_rready),
+    .m_axi1_awid    (m_axi_tbl1_awid),
+    .m_axi1_awaddr  (m_axi_tbl1_awaddr),
+    .m_axi1_awlen   (m_axi_tbl1_awlen),
+    .m_axi1_awsize  (m_axi_tbl1_awsize),
+    .m_axi1_awburst (m_axi_tbl1_awburst),
+    .m_axi1_awvalid (m_axi_tbl1_awvalid),
+    .m_axi1_awready (m_axi_tbl1_awready),
+    .m_axi1_wdata   (m_axi_tbl1_wdata),
+    .m_axi1_wstrb   (m_axi_tbl1_wstrb),
+    .m_axi1_wlast   (m_axi_tbl1_wlast),
+    .m_axi1_wvalid  (m_axi_tbl1_wvalid),
+    .m_axi1_wready  (m_axi_tbl1_wready),
+    .m_axi1_bid     (m_axi_tbl1_bid),
+    .m_axi1_bresp   (m_axi_tbl1_bresp),
+    .m_axi1_bvalid  (m_axi_tbl1_bvalid),
+    .m_axi1_bready  (m_axi_tbl1_bready),
     .o_beat_valid   (lbeat_valid),
     .i_beat_ready   (lbeat_ready),
     .o_beat         (lbeat),
     .o_id_ret       (rde_id_ret),
+    .o_wr_done      (wr_done),
+    .o_wr_err       (wr_err),
+    .o_wr_info      (wr_info),
     .o_latency      (rde_latency),
     .o_idle         (rde_idle)
   );
@@ -573,6 +656,10 @@ module msm_top
     stat_term.tbl0_rready   = m_axi_tbl0_rready;
     stat_term.tbl1_rvalid   = m_axi_tbl1_rvalid;
     stat_term.tbl1_rready   = m_axi_tbl1_rready;
+    stat_term.tbl0_awvalid  = m_axi_tbl0_awvalid;
+    stat_term.tbl0_awready  = m_axi_tbl0_awready;
+    stat_term.tbl1_awvalid  = m_axi_tbl1_awvalid;
+    stat_term.tbl1_awready  = m_axi_tbl1_awready;
     stat_term.out_tvalid    = m_axis_out_tvalid;
     stat_term.out_tready    = m_axis_out_tready;
   end
@@ -612,7 +699,9 @@ module msm_top
     !i_rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_bvalid && !s_axil_arready
     && !s_axil_rvalid && !m_axi_host_arvalid && !m_axi_host_rready && !m_axi_host_awvalid
     && !m_axi_host_wvalid && !m_axi_host_bready && !m_axi_tbl0_arvalid && !m_axi_tbl0_rready
-    && !m_axi_tbl1_arvalid && !m_axi_tbl1_rready && !s_axi_load_awready && !s_axi_load_wready
+    && !m_axi_tbl1_arvalid && !m_axi_tbl1_rready && !m_axi_tbl0_awvalid && !m_axi_tbl0_wvalid
+    && !m_axi_tbl0_bready && !m_axi_tbl1_awvalid && !m_axi_tbl1_wvalid && !m_axi_tbl1_bready
+    && !s_axi_load_awready && !s_axi_load_wready
     && !s_axi_load_bvalid && !s_axi_load_arready && !s_axi_load_rvalid && !m_axis_out_tvalid
     && !o_irq);
 

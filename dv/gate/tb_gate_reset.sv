@@ -79,6 +79,22 @@ module tb_gate_reset;
   logic                   m_axi_tbl0_rlast;
   logic                   m_axi_tbl0_rvalid;
   logic                   m_axi_tbl0_rready;
+  logic [TBL_WID_W-1:0]   m_axi_tbl0_awid;
+  logic [ADDR_W-1:0]      m_axi_tbl0_awaddr;
+  logic [7:0]             m_axi_tbl0_awlen;
+  logic [2:0]             m_axi_tbl0_awsize;
+  logic [1:0]             m_axi_tbl0_awburst;
+  logic                   m_axi_tbl0_awvalid;
+  logic                   m_axi_tbl0_awready;
+  logic [AXI_DATA_W-1:0]  m_axi_tbl0_wdata;
+  logic [AXI_STRB_W-1:0]  m_axi_tbl0_wstrb;
+  logic                   m_axi_tbl0_wlast;
+  logic                   m_axi_tbl0_wvalid;
+  logic                   m_axi_tbl0_wready;
+  logic [TBL_WID_W-1:0]   m_axi_tbl0_bid;
+  logic [1:0]             m_axi_tbl0_bresp;
+  logic                   m_axi_tbl0_bvalid;
+  logic                   m_axi_tbl0_bready;
 
   logic [TBL_ID_W-1:0]    m_axi_tbl1_arid;
   logic [ADDR_W-1:0]      m_axi_tbl1_araddr;
@@ -93,6 +109,22 @@ module tb_gate_reset;
   logic                   m_axi_tbl1_rlast;
   logic                   m_axi_tbl1_rvalid;
   logic                   m_axi_tbl1_rready;
+  logic [TBL_WID_W-1:0]   m_axi_tbl1_awid;
+  logic [ADDR_W-1:0]      m_axi_tbl1_awaddr;
+  logic [7:0]             m_axi_tbl1_awlen;
+  logic [2:0]             m_axi_tbl1_awsize;
+  logic [1:0]             m_axi_tbl1_awburst;
+  logic                   m_axi_tbl1_awvalid;
+  logic                   m_axi_tbl1_awready;
+  logic [AXI_DATA_W-1:0]  m_axi_tbl1_wdata;
+  logic [AXI_STRB_W-1:0]  m_axi_tbl1_wstrb;
+  logic                   m_axi_tbl1_wlast;
+  logic                   m_axi_tbl1_wvalid;
+  logic                   m_axi_tbl1_wready;
+  logic [TBL_WID_W-1:0]   m_axi_tbl1_bid;
+  logic [1:0]             m_axi_tbl1_bresp;
+  logic                   m_axi_tbl1_bvalid;
+  logic                   m_axi_tbl1_bready;
 
   logic [LOAD_ID_W-1:0]   s_axi_load_awid;
   logic [LOAD_ADDR_W-1:0] s_axi_load_awaddr;
@@ -136,7 +168,7 @@ module tb_gate_reset;
   msm_top u_dut (.*);
 
   // every valid, ready and interrupt output
-  logic [20:0] control;
+  logic [26:0] control;
   assign control = {
     s_axil_awready,
     s_axil_wready,
@@ -152,6 +184,12 @@ module tb_gate_reset;
     m_axi_tbl0_rready,
     m_axi_tbl1_arvalid,
     m_axi_tbl1_rready,
+    m_axi_tbl0_awvalid,
+    m_axi_tbl0_wvalid,
+    m_axi_tbl0_bready,
+    m_axi_tbl1_awvalid,
+    m_axi_tbl1_wvalid,
+    m_axi_tbl1_bready,
     s_axi_load_awready,
     s_axi_load_wready,
     s_axi_load_bvalid,
@@ -204,12 +242,22 @@ module tb_gate_reset;
     m_axi_tbl0_rresp = '0;
     m_axi_tbl0_rlast = 1'b0;
     m_axi_tbl0_rvalid = 1'b0;
+    m_axi_tbl0_awready = 1'b1;
+    m_axi_tbl0_wready = 1'b1;
+    m_axi_tbl0_bid = '0;
+    m_axi_tbl0_bresp = '0;
+    m_axi_tbl0_bvalid = 1'b0;
     m_axi_tbl1_arready = 1'b1;
     m_axi_tbl1_rid = '0;
     m_axi_tbl1_rdata = '0;
     m_axi_tbl1_rresp = '0;
     m_axi_tbl1_rlast = 1'b0;
     m_axi_tbl1_rvalid = 1'b0;
+    m_axi_tbl1_awready = 1'b1;
+    m_axi_tbl1_wready = 1'b1;
+    m_axi_tbl1_bid = '0;
+    m_axi_tbl1_bresp = '0;
+    m_axi_tbl1_bvalid = 1'b0;
     s_axi_load_awid = '0;
     s_axi_load_awaddr = '0;
     s_axi_load_awlen = '0;
