@@ -1,7 +1,8 @@
 RDE_DIR    := dv/unit/rde
 RDE_BUILD  ?= $(BUILD)/rde
 RDE_SEEDS  ?= 1 2
-RDE_RTL    := rtl/msm_pkg.sv $(wildcard rtl/common/*.sv) $(wildcard rtl/macros/*.sv) rtl/msm_rde_port.sv
+RDE_RTL    := rtl/msm_pkg.sv $(wildcard rtl/common/*.sv) $(wildcard rtl/macros/*.sv) \
+              $(wildcard rtl/msm_rde*.sv)
 RDE_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl \
               --x-assign unique --x-initial unique -O2 --top-module tb_rde
 
