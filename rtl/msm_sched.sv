@@ -58,6 +58,8 @@ module msm_sched
   logic   [         SLOT_CNT_W-1:0] readers_avail_r;
   logic   [           ID_CNT_W-1:0] ids_avail_r     [TBL_PORTS];
   logic                             credit_ok;
+  logic                             cand_fwd;
+  logic                             hist_issue;
   logic                             window_ok_r;
   logic   [         LINE_CNT_W-1:0] window;
   logic                             issue;
@@ -110,11 +112,14 @@ module msm_sched
     end
   end
 
-  // issue decision
-  assign credit_ok = lines_avail_r >= LINE_CNT_W'(cand_r.row.lines) && slots_avail_r != '0
-                  && readers_avail_r != '0 && ids_avail_r[cand_r.port] != '0;
-  assign issue     = cand_valid_r && credit_ok && (i_cfg.full_credit || window_ok_r)
-                  && (!iss_valid_r || i_iss_ready);
+  // Issue decision. Rows of a backward job have no sample structure to predict
+  // from, so they issue against the full credit window and stay out of the history.
+  assign cand_fwd = cand_r.row.meta.kind == ROW_FWD;
+  assign credit_ok  = lines_avail_r >= LINE_CNT_W'(cand_r.row.lines) && slots_avail_r != '0
+                   && readers_avail_r != '0 && ids_avail_r[cand_r.port] != '0;
+  assign issue      = cand_valid_r && credit_ok && (i_cfg.full_credit || !cand_fwd || window_ok_r)
+                   && (!iss_valid_r || i_iss_ready);
+  assign hist_issue = issue && cand_fwd;
 
   // the window check lags one issue, so it keeps two rows of slack
   always_ff @(posedge i_clk) begin
@@ -179,7 +184,7 @@ module msm_sched
   ) u_hist (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_issue       (issue),
+      .i_issue       (hist_issue),
       .i_table       (cand_r.tags.table_id),
       .i_sample_first(cand_r.tags.sample_first),
       .i_job_first   (cand_r.tags.job_first),

@@ -346,8 +346,9 @@ module tb_sched;
       flight_q.push_back('{row: e, due: cycle + ret_delay});
       issued_total++;
       last_issue_cycle = int'(cycle);
-      model_issue(e);
-      if (iss.meta.sample_start) begin
+      // backward rows stay out of the history, so the model skips them too
+      if (e.meta.kind == ROW_FWD) model_issue(e);
+      if (iss.meta.sample_start && e.meta.kind == ROW_FWD) begin
         model_walk(int'(e.meta.tpos));
         if (deg_tables != 0) check_degrees(deg_tables);
         deg_log.push_back(int'(u_dut.u_hist.deg_r[deg_probe]));
@@ -779,6 +780,70 @@ module tb_sched;
     check_monitors(name);
   endtask
 
+  // Rows of a backward job in the default mode: they issue up to the credits,
+  // past the window that forward traffic left, and leave the history as it was.
+  task automatic test_backward();
+    int   seq_before;
+    int   pos_before;
+    int   gen_before;
+    int   window_before;
+    int   rows;
+    int   stall_start;
+    row_spec_t spec;
+    row_t r;
+    reset_dut();
+    cfg.full_credit = 1'b0;
+    cfg.sched_margin = (LND_LINE_W + 1)'(16);
+    latency = 10'd60;
+    ready_pct = 100;
+    ret_delay = 150;
+    for (int s = 0; s < 12; s++)
+      for (int t = 0; t < 4; t++) add_bag(t, 4, 4, t == 0, s == 0 && t == 0, -1);
+    drain("backward: forward job before");
+    seq_before = int'(u_dut.u_hist.seq_r);
+    pos_before = int'(u_dut.u_hist.pos_r);
+    gen_before = int'(u_dut.u_hist.gen_r);
+    window_before = int'(u_dut.u_hist.window_r);
+    check(window_before + 4 * MAX_ROW_LINES < LINES, "backward: forward traffic left a window below the credits");
+
+    // targets, state lines and gradient rows with the forward tags set at random
+    rows = 3 * LINES / 8;
+    for (int i = 0; i < rows; i++) begin
+      spec.tpos = i % 5;
+      spec.lines = 8;
+      spec.line = rand_line(-1);
+      spec.bag_first = i % 3 == 0;
+      spec.sample_start = $urandom_range(0, 3) == 0;
+      spec.job_start = i == 0;
+      r = make_row(spec);
+      r.meta.kind = i % 3 == 0 ? ROW_TARGET : i % 3 == 1 ? ROW_STATE : ROW_GRAD;
+      drive_q.push_back(r);
+    end
+    ret_delay = 4 * LINES;
+    max_in_flight = 0;
+    stall_start = issued_total;
+    for (int i = 0; i < WATCHDOG && (int'(cycle) - last_issue_cycle < 60 || issued_total == stall_start); i++)
+      step();
+    $display("backward: forward window %0d, most backward lines in flight %0d of %0d", window_before,
+             max_in_flight, LINES);
+    check(max_in_flight >= LINES - MAX_ROW_LINES, "backward: rows issue up to the line credits");
+    check(max_in_flight > window_before + 2 * MAX_ROW_LINES, "backward: rows run past the forward window");
+    check(int'(u_dut.u_hist.seq_r) == seq_before && int'(u_dut.u_hist.pos_r) == pos_before
+          && int'(u_dut.u_hist.gen_r) == gen_before, "backward: history position unchanged");
+    check(int'(u_dut.u_hist.window_r) == window_before && !u_dut.u_hist.walk_req_r
+          && int'(u_dut.u_hist.walk_state_r) == 0, "backward: no walk and the window kept");
+    ret_delay = 20;
+    drain("backward");
+    check(int'(u_dut.u_hist.seq_r) == seq_before, "backward: no history entry written");
+
+    // the next forward job starts its history afresh
+    for (int s = 0; s < 6; s++)
+      for (int t = 0; t < 3; t++) add_bag(t, 2, 2, t == 0, s == 0 && t == 0, -1);
+    drain("backward: forward job after");
+    check(int'(u_dut.u_hist.seq_r) == seq_before + 36, "backward: forward rows enter the history again");
+    check_monitors("backward");
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -822,6 +887,7 @@ module tb_sched;
     test_window(1'b1);
     test_random(1'b1);
     test_random(1'b0);
+    test_backward();
 
     $display("%0d degree checks, %0d annotations, %0d walks compared", degs_checked, notes_checked,
              walks_checked);
