@@ -878,17 +878,6 @@ Env::Env(uint64_t seed, const std::vector<std::string>& plusargs)
   model.set_backward_decoder(msm::decode_backward_table);
   t.i_clk = 0;
   t.i_rst_n = 0;
-  // write channels of the table ports: forward jobs make no write, so no response may come
-  t.m_axi_tbl0_awready = 1;
-  t.m_axi_tbl0_wready = 1;
-  t.m_axi_tbl0_bid = 0;
-  t.m_axi_tbl0_bresp = 0;
-  t.m_axi_tbl0_bvalid = 0;
-  t.m_axi_tbl1_awready = 1;
-  t.m_axi_tbl1_wready = 1;
-  t.m_axi_tbl1_bid = 0;
-  t.m_axi_tbl1_bresp = 0;
-  t.m_axi_tbl1_bvalid = 0;
   for (const auto& arg : plusargs) {
     if (arg.rfind("+set=", 0) == 0) parse_settings(arg.substr(5));
     if (arg.rfind("+reset_cycles=", 0) == 0) {
@@ -1051,9 +1040,6 @@ void Env::check_reset_outputs() {
       {"m_axi_host_wvalid", t.m_axi_host_wvalid},   {"m_axi_host_bready", t.m_axi_host_bready},
       {"m_axi_tbl0_arvalid", t.m_axi_tbl0_arvalid}, {"m_axi_tbl0_rready", t.m_axi_tbl0_rready},
       {"m_axi_tbl1_arvalid", t.m_axi_tbl1_arvalid}, {"m_axi_tbl1_rready", t.m_axi_tbl1_rready},
-      {"m_axi_tbl0_awvalid", t.m_axi_tbl0_awvalid}, {"m_axi_tbl0_wvalid", t.m_axi_tbl0_wvalid},
-      {"m_axi_tbl0_bready", t.m_axi_tbl0_bready},   {"m_axi_tbl1_awvalid", t.m_axi_tbl1_awvalid},
-      {"m_axi_tbl1_wvalid", t.m_axi_tbl1_wvalid},   {"m_axi_tbl1_bready", t.m_axi_tbl1_bready},
       {"s_axi_load_awready", t.s_axi_load_awready}, {"s_axi_load_wready", t.s_axi_load_wready},
       {"s_axi_load_bvalid", t.s_axi_load_bvalid},   {"s_axi_load_arready", t.s_axi_load_arready},
       {"s_axi_load_rvalid", t.s_axi_load_rvalid},   {"m_axis_out_tvalid", t.m_axis_out_tvalid},
