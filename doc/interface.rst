@@ -150,11 +150,14 @@ table ports the strobes are those of Backward jobs, Writes.
    * - offsets reads
      - 1
      - host port read channel
-   * - indices reads
+   * - indices reads, and references of backward jobs
      - 2
      - host port read channel
-   * - weights reads
+   * - weights reads, and factors of backward jobs
      - 3
+     - host port read channel
+   * - unique-row reads (backward jobs)
+     - 4
      - host port read channel
    * - vector and bitmap writes
      - 0
@@ -178,8 +181,9 @@ The engine reads from host memory only 64-byte lines that hold data it needs
 (table descriptors of a job it checks, ``offsets[0..B]`` of each table, and
 the indices and weights of bags it fetches; for a backward job the unique
 rows, ``offsets[0..U]``, and the references and factors of its unique rows).
-It may read a line more than once. The unique-row, offsets, reference and
-factor reads of a backward job use host IDs 1 to 4, each ID in job order. It writes only the output and bitmap regions of memory-mode jobs.
+It may read a line more than once. A backward job reads its offsets,
+references and factors on the offsets, indices and weights streams, and its
+unique rows on a stream of their own. It writes only the output and bitmap regions of memory-mode jobs.
 
 Reads on each host stream follow job order. The streams run ahead of one
 another, so the table list of the next job and the offsets of a taken job
