@@ -397,8 +397,131 @@ Status (``msm_status``)
 -----------------------
 
 The status unit holds the counters, the 32-entry error log and the interrupt
-registers. It accepts up to three log entries per cycle (front end, merger,
-output) and appends them in that order while there is room.
+registers. It accepts up to four log entries per cycle (front end, merger,
+output, optimizer) and appends them in that order while there is room.
+
+Training backward path
+======================
+
+A backward job reuses the forward path to gather and sum the gradients of
+every unique row, and the optimizer (``msm_optim``) turns each sum into a row
+update and writes the row back. The front end makes each unique row one bag:
+the target row is dispatched first on its tier, then, for Adagrad, the state
+line off-chip, then one gradient row per reference, all off-chip. Gradient
+rows are ordinary weighted or unweighted rows, so the off-chip reducer sums
+them into partial ``i mod 4`` and the merger releases the path partial as the
+aggregated gradient ``g``. Target rows and state lines are tagged in the row
+metadata (``row_kind_e``). Each reducer unpacks them to FP32 and hands them to
+the optimizer's target staging in place of its accumulator, so they make no
+partial and are not counted in the close record.
+
+.. code-block:: text
+
+   msm_frontend --- update records (job, bag, end) ----------------------------------.
+        |                                                                             v
+        +-- target (on-chip) --> msm_onchip --> msm_reducer (on) -- targets -----> msm_optim --> msm_rde (AW, W, B)
+        |                                                          partials        ^  ^  |
+        '-- target, state, gradients --> msm_sched --> msm_landing --> msm_reducer (off) |
+                                                                    |   targets, state   '--> msm_onchip (tier writes)
+                                                                    '-> msm_merger -- g --'
+
+Front end
+---------
+
+A backward job's table list is read and checked like a forward one, with the
+pitch and alignment checks of the gradient arrays added, and its descriptors
+go to a table RAM of their own (``msm_fe_bwd_tables``). The walk
+(``msm_fe_bwd_walk``) takes the tables in list order and, per table, fetches
+the unique-row array on host ID 4 and the offsets on the offsets stream, one
+element per cycle from each. Each unique row passes the row checks beside a
+placement lookup of its table's map word, which gives the target's tier, line,
+line count and format. A row that fails a check is logged at once and counted
+as skipped. A row that passes becomes a bag. The dispatcher
+(``msm_fe_bwd_disp``) pushes the bag's update record to the optimizer, takes a
+bag slot, and sends the target, the state line and the gradient rows. The
+references and factors of a bag are fetched on the indices and weights
+streams in chunks of up to 1,024 (``msm_fe_chunk``), several bags ahead, so
+that 400 cycles of host latency stay hidden behind the bags in flight. A
+reference at or above ``G`` is not dispatched and marks the bag ``ref_bad``.
+
+Backward jobs are serialized at dispatch. The front end counts the jobs it has
+handed to the output stage and the completions it has seen (``i_job_done``),
+and holds a backward job's first row until every earlier job has completed,
+and the next job's first row until the backward job has completed. The table
+lists and arrays of later jobs are fetched meanwhile. An aborted backward job
+is handed on as a job with no vectors, as a forward one is.
+
+Reducer, merger and output stage
+--------------------------------
+
+A target or state beat is unpacked in the reducer's unpack stage and held in
+one output register towards the staging. When the staging does not admit it,
+it waits there and holds only the reducer's input; the beats already past the
+unpack stage, and the partials of earlier bags, keep moving. The merger
+completes a backward bag as a forward one and releases it on a port of its
+own as FP32, with no mean and no rounding, and logs nothing for it. The output
+stage completes a backward job, in job order, on the optimizer's done pulse,
+which it queues in case the pulse comes before the job is the oldest.
+
+Optimizer
+---------
+
+The optimizer takes the update records in bag order from a 64-entry queue. A
+job record sets the tag, optimizer, learning rate and epsilon, and an end
+record completes the job once every bag has left and every write has
+completed.
+
+The target staging (``msm_optim_stage``) has eight entries indexed by bag
+slot modulo 8, each holding a row of 256 FP32 values, the row's state word and
+the poison flags. A target or state beat of bag ``j`` is admitted only when
+``(j - oldest) mod 64 < 8``, where ``oldest`` is the bag slot of the oldest
+bag record not yet retired. Admission by sequence number matters because the
+two reducers run independently: a younger bag's target on one path could
+otherwise take the entry that an older bag's target on the other path needs,
+and the optimizer, working in bag order, would wait forever. The oldest bag
+can always complete, because on either path every row ahead of its target and
+gradient rows belongs to an older bag, already retired.
+
+The first pass pairs the oldest staged bag with its gradient beats from the
+merger, 16 FP32 a cycle, and sums the squares (``msm_optim_sumsq``: 16 lanes,
+four partials per lane, the balanced lane tree). The gradient slice and the
+target slice travel together into a buffer between the passes, so a staging
+entry is free as soon as its bag has paired. The scalar step
+(``msm_optim_step``) then computes ``a'`` and ``m`` in 38 stages, accepting a
+bag every cycle, with a correctly rounded square root (``msm_fp32_sqrt``,
+radix 4, 14 stages) and division (``msm_fp32_div``, radix 4, 15 stages). The
+second pass (``msm_optim_update``) reads the slices back, computes
+``w - m * g`` on 16 lanes, converts to the row's format (``msm_fp_pack``) and
+assembles 512-bit lines with the row's strobes. The buffer between the passes
+covers the sum tree and step latency at one beat a cycle, so one-beat rows run
+back to back at the merger's rate.
+
+The write-back (``msm_optim_write``) sends an off-chip row as one burst and
+the state as one beat through the read engine, and an on-chip row as tier
+lines. It counts writes until their responses or tier completions. A bag with
+any cause is not written, and writes one log entry and a skip pulse. A failed
+write response logs one entry per burst from a queue per port, which has a
+place reserved for every burst in flight, because the log port has no ready.
+
+Read engine, scheduler and tier
+-------------------------------
+
+Each table port of the read engine has a write side (``msm_rde_wr``): a
+64-entry ID free list, an AW queue, a W queue in AW order, and the burst's
+log information stored per ID and returned with its response. The beats of
+one burst follow each other on the engine's single write input, which is
+steered to the port named by the burst's first beat. The scheduler issues
+rows of backward jobs against the full credit window and keeps them out of the
+lookahead history, because a backward job has no sample structure.
+
+The on-chip tier takes optimizer line writes through its maintenance path
+(``msm_onchip_update``), beside load-port writes and scrubs. A whole-line
+write goes straight to the bank with fresh check bits and any other strobe is
+a read-modify-write of the line (``msm_onchip_merge``). Optimizer writes win
+over row reads, and the round robin of the maintenance requesters
+(``msm_onchip_turns``) keeps the load port's grant bounded. While a line's
+read-modify-write is between its read and its write, every other write of
+that line waits, so two writes of one line never interleave.
 
 Ordering and flow control
 =========================
@@ -441,6 +564,18 @@ reset.
      - front end before AR
      - as the data is consumed
      - front end
+   * - staging entry (8)
+     - a target or state beat of bag ``j`` while ``(j - oldest) mod 64 < 8``
+     - when bag ``j`` has paired with its gradient
+     - optimizer
+   * - update-record queue entry (64)
+     - front end, per job, bag and end record
+     - optimizer, in record order
+     - optimizer (ready)
+   * - table-port write ID (64 per port)
+     - read engine at AW
+     - write response
+     - read engine allocates, optimizer counts
 
 Merged rows need reader-queue entries without taking lines or slots, so the
 reader queue is a credit of its own; a bag of 1,024 copies of one row stops

@@ -325,6 +325,95 @@ their make target. Runs marked planned do not exist yet.
      - ``make pnr`` (reducer row); top-level ``int8_rows`` and
        ``cover_int8_scales``.
 
+Training backward path
+----------------------
+
+The training backward path was reviewed in the same way before its design,
+against the requirements and the architecture's section on it, with the cases
+worked through its meeting points with the forward units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 24
+     - Bags 0 to 15 have on-chip targets and one off-chip reference each, and
+       bag 16 an off-chip target. The on-chip reducer waits with target 8 for
+       staging entry 0 while the off-chip reducer reaches target 16, which
+       maps to the same entry. If entry 0 goes to bag 16 when bag 0 retires,
+       bag 8 is never staged and the optimizer, working in bag order, waits
+       forever; if bag 8 may overwrite it, bag 16's row is lost.
+     - high
+     - The target of bag ``j`` enters the staging only when ``j`` is below the
+       oldest unretired bag plus the staging size. The optimizer retires bags
+       in order, every bag delivers exactly one target and one gradient, and
+       a reducer waiting on the staging still hands over earlier partials.
+     - Top-level ``backward_staging`` (groups of 16 on-chip targets ahead of
+       an off-chip one); ``optim-test`` with on-chip targets far ahead;
+       ``reducer-test`` with the staging closed for long stretches. The
+       pairing proof is planned.
+   * - 25
+     - Gradients laid out as a memory-mode output: a table with 8-line FP32
+       gradients beside one with 1-line gradients gives a 576-byte sample
+       stride, so about one sample in nine crosses 4 KB and every row it
+       references is skipped.
+     - high
+     - Each backward table has its own gradient array with a power-of-two
+       pitch of at least the vector's lines, aligned to it, so no gradient
+       row crosses 4 KB. A bad pitch or alignment fails the table-list check.
+     - Top-level ``backward_pitches``: every pitch, each array starting in
+       the last pitch of a 4 KB page, and jobs with a bad pitch or alignment
+       aborted between good jobs.
+   * - 26
+     - A default index present in every sample of a 2,048-sample batch has
+       2,048 references, over the forward limit of 1,024 per bag, so it is
+       skipped on every step, and splitting it gives a different Adagrad
+       update.
+     - medium
+     - A backward bag holds up to 16,777,215 references, fetched in chunks,
+       and the close record's row counts are 24 bits wide.
+     - Top-level ``backward_every_sample``, on each tier.
+   * - 27
+     - A reset shared with the peers arrives while an off-chip row has two of
+       its five write beats sent and an on-chip row three of five lines
+       written. Those rows mix new and old data, the counters and log are
+       cleared, and a rerun would update finished rows twice.
+     - medium
+     - The interface specification states that such a reset leaves every
+       target row of the job undefined and that the host restores the job's
+       tables before a rerun. A stop takes effect after the backward job.
+     - Top-level ``backward_reset`` (idle after the reset, everything outside
+       the job intact, a rerun on restored tables equal to the model) and
+       ``backward_stop``.
+   * - 28
+     - A forward job lists table 5 at positions 0 and 1, and row X appears in
+       bags of both. References that are sample numbers reach only one
+       position's gradients, and two descriptors for table 5 would both read
+       the old X, so one update is lost.
+     - medium
+     - A reference names a row of the table's gradient array, which the host
+       fills with the gradients of every position that lists the table, so
+       one descriptor updates X once.
+     - Top-level ``backward_table_twice``: the forward job, its backward job
+       and the forward job again.
+   * - 29
+     - With the Adagrad state stored after the row's elements, a
+       128-element BF16 row takes 5 lines and a 5-line stride puts one row in
+       13 across 4 KB; a 256-element FP32 row with its state needs 17 lines,
+       past the 16-line row limit of every unit.
+     - high
+     - The state lives in a state array of the table in off-chip memory, read
+       as one line per unique row and written as one beat with a 4-byte
+       strobe.
+     - Top-level ``backward_adagrad_wide`` (256-element FP32 rows on both
+       tiers), ``backward_one_beat_rows`` and ``backward_duplicate_refs``
+       (consecutive rows sharing state lines).
+
 Invariants
 ----------
 
