@@ -1,5 +1,6 @@
 module msm_fe_bag
   import msm_pkg::*;
+  import msm_fe_pkg::JOB_CNT_W;
 #(
     parameter int BEATS_W = 7,
     parameter int ROUND_W = BATCH_W - 3,
@@ -20,7 +21,10 @@ module msm_fe_bag
     input  logic  [  BATCH_W-1:0] i_walk_batch,
     input  logic  [  NUM_T_W-1:0] i_walk_tables,
     input  logic                  i_walk_half,
+    input  logic                  i_walk_hold,
+    input  logic  [JOB_CNT_W-1:0] i_walk_need,
     output logic                  o_walk_done,
+    output logic                  o_walk_idle,
 
     // table-descriptor writes
     input logic                    i_desc_we,
@@ -50,6 +54,8 @@ module msm_fe_bag
     output close_t               o_bag,
     output logic   [TABLE_W-1:0] o_bag_tpos,
     output logic                 o_bag_copy,
+    output logic                 o_bag_hold,
+    output logic [JOB_CNT_W-1:0] o_bag_need,
 
     // index and weight fetches
     output logic                   o_idx_valid,
@@ -81,6 +87,8 @@ module msm_fe_bag
     logic [BATCH_W-1:0]   batch;
     logic [NUM_T_W-1:0]   tables;
     logic                 half;
+    logic                 hold;
+    logic [JOB_CNT_W-1:0] need;
   } job_t;
 
   typedef struct packed {
@@ -97,6 +105,8 @@ module msm_fe_bag
     logic                       copy;
     ofmt_e                      ofmt;
     logic                       half;
+    logic                       hold;
+    logic [JOB_CNT_W-1:0]       need;
     logic [JOB_SEQ_W-1:0]       seq;
     logic [BATCH_W-1:0] sample;
     logic [TABLE_W-1:0]         pos;
@@ -113,10 +123,13 @@ module msm_fe_bag
   } walk_t;
 
   // the walk may already be on the next job, so every bag carries its own map copy
+  // and the completion count that its job waits for
   typedef struct packed {
-    close_t             bag;
-    logic [TABLE_W-1:0] tpos;
-    logic               copy;
+    close_t               bag;
+    logic [TABLE_W-1:0]   tpos;
+    logic                 copy;
+    logic                 hold;
+    logic [JOB_CNT_W-1:0] need;
   } bag_rec_t;
 
   typedef struct packed {
@@ -239,7 +252,9 @@ module msm_fe_bag
           ofmt: i_walk_ofmt,
           batch: i_walk_batch,
           tables: i_walk_tables,
-          half: i_walk_half
+          half: i_walk_half,
+          hold: i_walk_hold,
+          need: i_walk_need
       };
 
   msm_fifo #(
@@ -299,6 +314,8 @@ module msm_fe_bag
     a1_walk.copy         = job_r.copy;
     a1_walk.ofmt         = job_r.ofmt;
     a1_walk.half         = job_r.half;
+    a1_walk.hold         = job_r.hold;
+    a1_walk.need         = job_r.need;
     a1_walk.seq          = seq_r;
     a1_walk.sample       = a1_sample_r;
     a1_walk.pos          = a1_pos_r;
@@ -458,7 +475,13 @@ module msm_fe_bag
     end
   end
 
-  assign b4_rec = '{bag: b4_bag, tpos: b4_r.pos, copy: b4_r.copy};
+  assign b4_rec = '{
+          bag: b4_bag,
+          tpos: b4_r.pos,
+          copy: b4_r.copy,
+          hold: b4_r.hold,
+          need: b4_r.need
+      };
 
   // bag records wait here while their indices are read; they take a bag slot only
   // at classification, so the queue covers the host read latency
@@ -494,6 +517,8 @@ module msm_fe_bag
   assign o_bag      = bag_out.bag;
   assign o_bag_tpos = bag_out.tpos;
   assign o_bag_copy = bag_out.copy;
+  assign o_bag_hold = bag_out.hold;
+  assign o_bag_need = bag_out.need;
 
   msm_fifo #(
       .WIDTH($bits(fetch_t)),
@@ -535,6 +560,10 @@ module msm_fe_bag
   assign o_wgt_first = wgt_head.first;
   assign o_wgt_len = wgt_head.len;
   assign o_wgt_word = wgt_head.word;
+
+  // every fetch of the jobs taken so far is handed on
+  assign o_walk_idle = !job_valid && !a_busy_r && !a1_valid_r && !fa_valid && b_inflight == '0 &&
+      !o_idx_valid && !o_wgt_valid;
 
   assign o_idle = !job_valid && !a_busy_r && !a1_valid_r && !fa_valid && b_inflight == '0 &&
       bag_count == '0 && !o_bag_valid && !o_idx_valid && !o_wgt_valid;

@@ -14,9 +14,13 @@ module msm_fe_classify
     input  close_t               i_bag,
     input  logic   [TABLE_W-1:0] i_bag_tpos,
     input  logic                 i_bag_copy,
+    input  logic                 i_bag_gate,
 
-    // bag slots freed by the merger
-    input logic i_slot_free,
+    // bag slots freed by the merger, and taken by backward bags
+    input  logic                  i_slot_free,
+    input  logic                  i_slot_take,
+    output logic                  o_slot_avail,
+    output logic [BAG_SLOT_W-1:0] o_slot_seq,
 
     // index and weight pairs
     input  logic        i_idx_valid,
@@ -139,6 +143,11 @@ module msm_fe_classify
   logic        [      LINE_ADDR_W-1:0] loc_line         [         2];
   logic        [      ROW_LINES_W-1:0] loc_lines        [         2];
   logic        [                  1:0] loc_err;
+  // a forward row needs neither, its address check covers the miss
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [                  1:0] loc_miss;
+  logic        [                  1:0] loc_short;
+  /* verilator lint_on UNUSEDSIGNAL */
   entry_t                              loc_entry;
   lane_t                               loc_lane1;
   loc_t                                loc_push;
@@ -147,7 +156,8 @@ module msm_fe_classify
   logic        [$clog2(LOC_DEPTH+3):0] loc_count;
 
   // lookups ahead of the bag walk, one per free slot; the bag takes its bag slot here
-  assign o_pl_req_valid = i_bag_valid && slot_state_r[fill_ptr_r] == SLOT_FREE && credit_r != '0;
+  assign o_pl_req_valid = i_bag_valid && i_bag_gate && slot_state_r[fill_ptr_r] == SLOT_FREE &&
+      credit_r != '0;
   assign o_pl_req_copy  = i_bag_copy;
   assign o_pl_req_table = i_bag.table_id;
   assign lookup_fire    = o_pl_req_valid && i_pl_req_ready;
@@ -218,8 +228,8 @@ module msm_fe_classify
       end
     end else begin
       inflight_r <= {inflight_r[LOCATE_LAT-2:0], issue};
-      credit_r   <= credit_r - CREDIT_W'(lookup_fire) + CREDIT_W'(i_slot_free);
-      if (lookup_fire) begin
+      credit_r   <= credit_r - CREDIT_W'(lookup_fire || i_slot_take) + CREDIT_W'(i_slot_free);
+      if (lookup_fire || i_slot_take) begin
         seq_r <= seq_r + 1'b1;
       end
 
@@ -294,6 +304,8 @@ module msm_fe_classify
       .o_line (loc_line[0]),
       .o_lines(loc_lines[0]),
       .o_err  (loc_err[0]),
+      .o_miss (loc_miss[0]),
+      .o_short(loc_short[0]),
       .o_side (loc_entry)
   );
 
@@ -316,6 +328,8 @@ module msm_fe_classify
       .o_line (loc_line[1]),
       .o_lines(loc_lines[1]),
       .o_err  (loc_err[1]),
+      .o_miss (loc_miss[1]),
+      .o_short(loc_short[1]),
       .o_side (loc_lane1)
   );
 
@@ -384,6 +398,9 @@ module msm_fe_classify
     end
   end
 
+  assign o_slot_avail = credit_r != '0;
+  assign o_slot_seq   = seq_r;
+
   assign o_idle = slots_free && inflight_r == '0 && !o_loc_valid;
 
 `ifndef SYNTHESIS
@@ -391,7 +408,10 @@ module msm_fe_classify
   assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r <= CREDIT_W'(BAG_SLOTS));
   a_credit_return :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_slot_free |-> credit_r != CREDIT_W'(BAG_SLOTS) || lookup_fire);
+    i_slot_free |-> credit_r != CREDIT_W'(BAG_SLOTS) || lookup_fire || i_slot_take);
+  a_slot_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_slot_take |-> credit_r != '0 && !lookup_fire && slots_free);
   a_slots_pow2 :
   assert property (@(posedge i_clk) (NUM_SLOTS & (NUM_SLOTS - 1)) == 0 && NUM_SLOTS >= 2);
   a_rsp_slot :

@@ -293,8 +293,8 @@ module msm_fe_dispatch
 
   always_comb begin
     o_close          = info_head;
-    o_close.rows_on  = result_head.rows_on;
-    o_close.rows_off = result_head.rows_off;
+    o_close.rows_on  = ROW_CNT_W'(result_head.rows_on);
+    o_close.rows_off = ROW_CNT_W'(result_head.rows_off);
     o_close.err      = info_head.err | result_head.err;
   end
   assign o_close_valid = close_ok;
@@ -333,7 +333,7 @@ module msm_fe_dispatch
     o_on_valid |-> o_on_row.meta.ord == (on_open_r ? on_ord_r : '0));
   a_close_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_close_valid |-> o_close.rows_on + o_close.rows_off <= o_close.len);
+    o_close_valid |-> o_close.rows_on + o_close.rows_off <= ROW_CNT_W'(o_close.len));
   a_close_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_close_valid && !i_close_ready |=> o_close_valid && $stable(
@@ -393,8 +393,8 @@ module msm_fe_dispatch
 
   a_close_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_close_valid |-> sent_off_r[o_close.bag] == o_close.rows_off &&
-        sent_on_r[o_close.bag] == o_close.rows_on);
+    o_close_valid |-> ROW_CNT_W'(sent_off_r[o_close.bag]) == o_close.rows_off &&
+        ROW_CNT_W'(sent_on_r[o_close.bag]) == o_close.rows_on);
 `endif
 
 endmodule

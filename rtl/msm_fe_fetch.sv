@@ -6,7 +6,9 @@ module msm_fe_fetch
     parameter int DEPTH_TLIST = 16,
     parameter int DEPTH_OFFSETS = 16,
     parameter int DEPTH_INDICES = 128,
-    parameter int DEPTH_WEIGHTS = 128
+    parameter int DEPTH_WEIGHTS = 128,
+    parameter int DEPTH_ROWS = 32,
+    parameter int DEPTH_REF_OFFSETS = 32
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -53,7 +55,9 @@ module msm_fe_fetch
       0: return DEPTH_TLIST;
       1: return DEPTH_OFFSETS;
       2: return DEPTH_INDICES;
-      default: return DEPTH_WEIGHTS;
+      3: return DEPTH_WEIGHTS;
+      4: return DEPTH_ROWS;
+      default: return DEPTH_REF_OFFSETS;
     endcase
   endfunction
 
@@ -97,8 +101,11 @@ module msm_fe_fetch
     grant_id = '0;
     found    = 1'b0;
     for (int k = 0; k < NUM_STREAMS; k++) begin
+      logic [STREAM_W:0] sum;
       logic [STREAM_W-1:0] s;
-      s = rr_r + STREAM_W'(k);
+      sum = (STREAM_W + 1)'(rr_r) + (STREAM_W + 1)'(k);
+      s   = sum >= (STREAM_W + 1)'(NUM_STREAMS) ? STREAM_W'(sum - (STREAM_W + 1)'(NUM_STREAMS)) :
+          STREAM_W'(sum);
       if (!found && eligible[s]) begin
         found    = 1'b1;
         grant[s] = 1'b1;
@@ -121,7 +128,7 @@ module msm_fe_fetch
     if (!i_rst_n) begin
       rr_r <= '0;
     end else if (ar_load) begin
-      rr_r <= grant_id + 1'b1;
+      rr_r <= grant_id == STREAM_W'(NUM_STREAMS - 1) ? '0 : grant_id + 1'b1;
     end
   end
 

@@ -1,5 +1,10 @@
 module msm_fe_job
   import msm_pkg::*;
+  import msm_fe_pkg::bdesc_t;
+  import msm_fe_pkg::bjob_t;
+  import msm_fe_pkg::JOB_CNT_W;
+  import msm_fe_pkg::PITCH_LOG_W;
+  import msm_fe_pkg::grad_row_lines;
 #(
     parameter int BEATS_W = 7,
     parameter int TLIST_BURST = 16,
@@ -46,6 +51,11 @@ module msm_fe_job
     output logic  [WORD_ADDR_W-1:0] o_desc_indices,
     output logic  [WORD_ADDR_W-1:0] o_desc_weights,
 
+    // backward table-descriptor writes, by position
+    output logic                 o_bdesc_we,
+    output logic   [TABLE_W-1:0] o_bdesc_addr,
+    output bdesc_t               o_bdesc,
+
     // checked jobs to the bag walk
     output logic                  o_walk_valid,
     input  logic                  i_walk_ready,
@@ -55,7 +65,19 @@ module msm_fe_job
     output logic  [  BATCH_W-1:0] o_walk_batch,
     output logic  [  NUM_T_W-1:0] o_walk_tables,
     output logic                  o_walk_half,
+    output logic                  o_walk_hold,
+    output logic  [JOB_CNT_W-1:0] o_walk_need,
     input  logic                  i_walk_done,
+
+    // checked backward jobs to the backward walk
+    output logic  o_bwalk_valid,
+    input  logic  i_bwalk_ready,
+    output bjob_t o_bwalk_job,
+    input  logic  i_bwalk_done,
+
+    // jobs completed by the output stage, counted for the backward job order
+    input  logic                 i_job_done,
+    output logic [JOB_CNT_W-1:0] o_done_cnt,
 
     // job record and log
     output logic     o_jout_valid,
@@ -80,9 +102,12 @@ module msm_fe_job
     ST_WALK
   } state_e;
 
+  // a backward descriptor's pitch and gradient alignment are checked against D at the lookup
   typedef struct packed {
-    logic [TABLE_W-1:0] table_id;
-    logic [NUM_T_W-1:0] position;
+    logic [TABLE_W-1:0]  table_id;
+    logic [NUM_T_W-1:0]  position;
+    logic [PITCH_W-1:0]  pitch;
+    logic [3:0]          grad_low;
   } chk_t;
 
   state_e                      state_r;
@@ -112,6 +137,16 @@ module msm_fe_job
   logic      [WORD_ADDR_W-1:0] desc_offsets_r;
   logic      [WORD_ADDR_W-1:0] desc_indices_r;
   logic      [WORD_ADDR_W-1:0] desc_weights_r;
+  logic                        bdesc_we_r;
+  logic      [    TABLE_W-1:0] bdesc_addr_r;
+  bdesc_t                      bdesc_r;
+  logic                        bbusy_r;
+  logic      [  JOB_CNT_W-1:0] jout_cnt_r;
+  logic      [  JOB_CNT_W-1:0] done_cnt_r;
+  logic                        bwd_open_r;
+  logic      [  JOB_CNT_W-1:0] bwd_end_r;
+  logic                        hold_r;
+  logic      [  JOB_CNT_W-1:0] need_r;
 
   logic                        tables_ok;
   logic      [    BEATS_W-1:0] page_left;
@@ -124,7 +159,16 @@ module msm_fe_job
   logic      [    TABLE_W-1:0] beat_table;
   pool_e                       beat_pool;
   logic                        pool_bad;
+  logic                        pitch_bad;
+  logic                        beat_bad;
+  logic                        bwd;
+  logic      [    PITCH_W-1:0] beat_pitch;
+  logic      [PITCH_LOG_W-1:0] beat_pitch_log;
   logic                        dim_bad;
+  logic                        grad_bad;
+  logic                        rsp_bad;
+  logic      [ROW_LINES_W-1:0] rsp_grad_lines;
+  logic                        jout_fire;
   logic                        fetch_done;
   logic                        list_reading;
   logic                        drop_done;
@@ -159,8 +203,26 @@ module msm_fe_job
   assign beat_pool = pool_e'(i_beat_data[TD_POOL_LSB+:2]);
   assign beat_pop = i_beat_valid && chk_push_ready;
   assign o_beat_ready = chk_push_ready;
-  assign beat_chk = '{table_id: beat_table, position: beat_cnt_r};
+  assign bwd = job_r.kind == JOB_BWD;
+  assign beat_pitch = i_beat_data[TD_PITCH_LSB+:PITCH_W];
+  assign beat_chk = '{
+          table_id: beat_table,
+          position: beat_cnt_r,
+          pitch: beat_pitch,
+          grad_low: i_beat_data[TD_GRAD_LSB+6+:4]
+      };
   assign pool_bad = beat_pop && !i_beat_err && beat_pool == POOL_RSVD;
+  assign pitch_bad = beat_pop && !i_beat_err && !$onehot(beat_pitch);
+  assign beat_bad = bwd ? pitch_bad : pool_bad;
+
+  always_comb begin
+    beat_pitch_log = '0;
+    for (int k = 0; k < PITCH_W; k++) begin
+      if (beat_pitch[k]) begin
+        beat_pitch_log = PITCH_LOG_W'(k);
+      end
+    end
+  end
 
   msm_fifo #(
       .WIDTH($bits(chk_t)),
@@ -181,17 +243,23 @@ module msm_fe_job
   assign o_chk_table = chk_head.table_id;
   assign chk_fire    = o_chk_valid && i_chk_ready;
   assign dim_bad     = i_chk_rsp_valid && i_chk_rsp_meta.dim == '0;
+
+  // a gradient row spans at most its pitch, starting on a multiple of it
+  assign rsp_grad_lines = grad_row_lines(job_r.gfmt, i_chk_rsp_meta.dim);
+  assign grad_bad = (ROW_LINES_W'(chk_pipe_r[CHK_PIPE-1].pitch) < rsp_grad_lines) ||
+      ((chk_pipe_r[CHK_PIPE-1].grad_low & 4'(chk_pipe_r[CHK_PIPE-1].pitch - 1'b1)) != '0);
+  assign rsp_bad = dim_bad || (i_chk_rsp_valid && bwd && grad_bad);
   // first bad descriptor in list order
   always_comb begin
     bad_next       = 1'b0;
     bad_pos_next   = bad_pos_r;
     bad_table_next = bad_table_r;
-    if (pool_bad && (!bad_r || beat_cnt_r < bad_pos_r)) begin
+    if (beat_bad && (!bad_r || beat_cnt_r < bad_pos_r)) begin
       bad_next       = 1'b1;
       bad_pos_next   = beat_cnt_r;
       bad_table_next = beat_table;
     end
-    if (dim_bad && (!(bad_r || bad_next) || chk_pipe_r[CHK_PIPE-1].position < bad_pos_next)) begin
+    if (rsp_bad && (!(bad_r || bad_next) || chk_pipe_r[CHK_PIPE-1].position < bad_pos_next)) begin
       bad_next       = 1'b1;
       bad_pos_next   = chk_pipe_r[CHK_PIPE-1].position;
       bad_table_next = chk_pipe_r[CHK_PIPE-1].table_id;
@@ -247,10 +315,10 @@ module msm_fe_job
           req_left_r <= job_r.tables;
           if (!i_job_valid) begin
             state_r <= ST_IDLE;
-          end else if (!tables_ok || job_r.batch == '0) begin
+          end else if (!tables_ok || (!bwd && job_r.batch == '0)) begin
             walk_r  <= 1'b0;
             state_r <= ST_RESULT;
-          end else if (!half_busy_r[half_r]) begin
+          end else if (bwd ? !bbusy_r : !half_busy_r[half_r]) begin
             walk_r  <= 1'b1;
             state_r <= ST_FETCH;
           end
@@ -300,10 +368,12 @@ module msm_fe_job
           end
         end
         ST_WALK: begin
-          if (i_walk_ready) begin
-            half_busy_r[half_r] <= 1'b1;
-            half_r              <= !half_r;
-            state_r             <= ST_IDLE;
+          if (bwd ? i_bwalk_ready : i_walk_ready) begin
+            if (!bwd) begin
+              half_busy_r[half_r] <= 1'b1;
+              half_r              <= !half_r;
+            end
+            state_r <= ST_IDLE;
           end
         end
         default: state_r <= ST_IDLE;
@@ -327,9 +397,9 @@ module msm_fe_job
       log_table_r <= '0;
       if (!tables_ok) begin
         err_r.table_bad <= 1'b1;
-      end else if (list_err_r && job_r.batch != '0) begin
+      end else if (list_err_r && (bwd || job_r.batch != '0)) begin
         err_r.tlist_resp <= 1'b1;
-      end else if (bad_r && job_r.batch != '0) begin
+      end else if (bad_r && (bwd || job_r.batch != '0)) begin
         err_r.table_bad <= 1'b1;
         log_table_r     <= bad_table_r;
       end
@@ -345,9 +415,82 @@ module msm_fe_job
     if (!i_rst_n) begin
       desc_we_r <= 1'b0;
     end else begin
-      desc_we_r <= beat_pop && state_r == ST_FETCH;
+      desc_we_r <= beat_pop && state_r == ST_FETCH && !bwd;
     end
   end
+
+  // backward descriptors go to the backward walk's own RAM, a job at a time
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bdesc_we_r <= 1'b0;
+      bbusy_r    <= 1'b0;
+    end else begin
+      bdesc_we_r <= beat_pop && state_r == ST_FETCH && bwd;
+      if (state_r == ST_WALK && bwd && i_bwalk_ready) begin
+        bbusy_r <= 1'b1;
+      end else if (i_bwalk_done) begin
+        bbusy_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_pop) begin
+      bdesc_addr_r         <= beat_cnt_r[TABLE_W-1:0];
+      bdesc_r.table_id     <= beat_table;
+      bdesc_r.factors      <= i_beat_data[TD_FACTORS_BIT];
+      bdesc_r.uniq         <= i_beat_data[TD_UNIQ_LSB+:UNIQ_W];
+      bdesc_r.offsets      <= i_beat_data[TD_OFFSETS_LSB+2+:WORD_ADDR_W];
+      bdesc_r.refs         <= i_beat_data[TD_INDICES_LSB+2+:WORD_ADDR_W];
+      bdesc_r.factors_addr <= i_beat_data[TD_WEIGHTS_LSB+2+:WORD_ADDR_W];
+      bdesc_r.rows         <= i_beat_data[TD_ROWS_LSB+2+:WORD_ADDR_W];
+      bdesc_r.grad_line    <= i_beat_data[TD_GRAD_LSB+6+:LINE_ADDR_W];
+      bdesc_r.grad_rows    <= i_beat_data[TD_GROWS_LSB+:32];
+      bdesc_r.pitch_log    <= beat_pitch_log;
+      bdesc_r.state        <= i_beat_data[TD_STATE_LSB+2+:WORD_ADDR_W];
+    end
+  end
+
+  assign o_bdesc_we   = bdesc_we_r;
+  assign o_bdesc_addr = bdesc_addr_r;
+  assign o_bdesc      = bdesc_r;
+
+  // Job order for backward jobs. Records go out and complete in ring order, so a job
+  // waits for a count of completions: a backward job for every record before its own,
+  // and a job after it for the backward job itself.
+  assign jout_fire = o_jout_valid && i_jout_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      jout_cnt_r <= '0;
+      done_cnt_r <= '0;
+      bwd_open_r <= 1'b0;
+      bwd_end_r  <= '0;
+      hold_r     <= 1'b0;
+      need_r     <= '0;
+    end else begin
+      jout_cnt_r <= jout_cnt_r + JOB_CNT_W'(jout_fire);
+      done_cnt_r <= done_cnt_r + JOB_CNT_W'(i_job_done);
+      if (jout_fire && o_jout.kind == JOB_BWD) begin
+        bwd_open_r <= 1'b1;
+        bwd_end_r  <= jout_cnt_r + 1'b1;
+        hold_r     <= 1'b1;
+        need_r     <= jout_cnt_r;
+      end else begin
+        if (jout_fire) begin
+          hold_r <= bwd_open_r;
+          need_r <= bwd_end_r;
+        end
+        if (done_cnt_r == bwd_end_r) begin
+          bwd_open_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign o_walk_hold = hold_r;
+  assign o_walk_need = need_r;
+  assign o_done_cnt  = done_cnt_r;
 
   always_ff @(posedge i_clk) begin
     if (beat_pop) begin
@@ -376,7 +519,8 @@ module msm_fe_job
     o_jout.irq_en      = job_r.irq_en;
     o_jout.out_addr    = job_r.out_addr;
     o_jout.bitmap_addr = job_r.bitmap_addr;
-    o_jout.vectors     = walk_r ? vectors_r : '0;
+    o_jout.kind        = walk_r ? job_r.kind : JOB_FWD;
+    o_jout.vectors     = walk_r && !bwd ? vectors_r : '0;
     o_jout.err         = err_r;
   end
 
@@ -392,7 +536,20 @@ module msm_fe_job
   // The entry is taken only after its table list is checked, so a stop that withdraws
   // the offer earlier leaves the job in the ring. No intake in the first cycle of reset.
   assign o_job_ready   = run_r && state_r == ST_TAKE;
-  assign o_walk_valid  = state_r == ST_WALK;
+  assign o_walk_valid  = state_r == ST_WALK && !bwd;
+  assign o_bwalk_valid = state_r == ST_WALK && bwd;
+
+  always_comb begin
+    o_bwalk_job        = '0;
+    o_bwalk_job.tag    = job_r.tag;
+    o_bwalk_job.copy   = job_r.copy;
+    o_bwalk_job.optim  = job_r.optim;
+    o_bwalk_job.gfmt   = job_r.gfmt;
+    o_bwalk_job.lr     = job_r.lr;
+    o_bwalk_job.eps    = job_r.eps;
+    o_bwalk_job.tables = job_r.tables;
+    o_bwalk_job.need   = need_r;
+  end
   assign o_walk_tag    = job_r.tag;
   assign o_walk_copy   = job_r.copy;
   assign o_walk_ofmt   = job_r.ofmt;
@@ -400,7 +557,7 @@ module msm_fe_job
   assign o_walk_tables = job_r.tables;
   assign o_walk_half   = half_r;
 
-  assign o_idle = state_r == ST_IDLE && !desc_we_r && !o_chk_valid;
+  assign o_idle = state_r == ST_IDLE && !desc_we_r && !bdesc_we_r && !o_chk_valid;
 
 `ifndef SYNTHESIS
   a_req_stable :
@@ -434,6 +591,21 @@ module msm_fe_job
   a_list_half_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_desc_we |-> !half_busy_r[o_desc_addr[TABLE_W]]);
+  a_blist_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bdesc_we |-> !bbusy_r);
+  a_bwalk_done_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bwalk_done |-> bbusy_r);
+  a_bwalk_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_bwalk_valid && !i_bwalk_ready |=> o_bwalk_valid && $stable(
+      o_bwalk_job
+  ));
+  a_done_behind_jout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    JOB_CNT_W'(jout_cnt_r - done_cnt_r) <= JOB_CNT_W'(2 * RING_ENTRIES));
+  a_bwd_need_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_bwalk_valid |-> hold_r && need_r == JOB_CNT_W'(jout_cnt_r - 1'b1));
 `endif
 
 endmodule

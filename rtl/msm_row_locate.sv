@@ -19,6 +19,8 @@ module msm_row_locate
     output logic      [      LINE_ADDR_W-1:0] o_line,
     output logic      [      ROW_LINES_W-1:0] o_lines,
     output logic                              o_err,
+    output logic                              o_miss,
+    output logic                              o_short,
     output logic      [           SIDE_W-1:0] o_side
 );
 
@@ -55,6 +57,7 @@ module msm_row_locate
   logic      [         STRIDE_W-1:0] s3_stride_r;
   logic      [          INDEX_W-1:0] s3_delta_r;
   logic      [      ROW_LINES_W-1:0] s3_lines_r;
+  logic                              s3_short_r;
 
   // stage 4: partial products
   logic                              s4_valid_r;
@@ -66,6 +69,7 @@ module msm_row_locate
   logic      [           PART_W-1:0] s4_prod_lo_r;
   logic      [           PART_W-1:0] s4_prod_hi_r;
   logic      [      ROW_LINES_W-1:0] s4_lines_r;
+  logic                              s4_short_r;
 
   // stage 5: product
   logic                              s5_valid_r;
@@ -76,6 +80,7 @@ module msm_row_locate
   logic      [      LINE_ADDR_W-1:0] s5_base_r;
   logic      [      LINE_ADDR_W-1:0] s5_prod_r;
   logic      [      ROW_LINES_W-1:0] s5_lines_r;
+  logic                              s5_short_r;
 
   // stage 6: line address
   logic                              s6_valid_r;
@@ -85,6 +90,7 @@ module msm_row_locate
   fmt_e                              s6_fmt_r;
   logic      [      LINE_ADDR_W-1:0] s6_line_r;
   logic      [      ROW_LINES_W-1:0] s6_lines_r;
+  logic                              s6_short_r;
 
   // stage 7: address checks
   logic                              s7_valid_r;
@@ -94,6 +100,8 @@ module msm_row_locate
   fmt_e                              s7_fmt_r;
   logic      [      LINE_ADDR_W-1:0] s7_line_r;
   logic      [      ROW_LINES_W-1:0] s7_lines_r;
+  logic                              s7_miss_r;
+  logic                              s7_short_r;
 
   map_word_t                         s0_word;
   logic      [      RANGE_CNT_W-1:0] s0_count;
@@ -202,6 +210,7 @@ module msm_row_locate
     s3_stride_r  <= s2_stride_r;
     s3_delta_r   <= s2_index_r + ~s2_prev_r;
     s3_lines_r   <= s2_lines_r;
+    s3_short_r   <= s2_stride_r < STRIDE_W'(s2_lines_r);
 
     s4_side_r    <= s3_side_r;
     s4_miss_r    <= s3_miss_r;
@@ -211,6 +220,7 @@ module msm_row_locate
     s4_prod_lo_r <= s3_delta_r[HALF_W-1:0] * s3_stride_r;
     s4_prod_hi_r <= s3_delta_r[INDEX_W-1:HALF_W] * s3_stride_r;
     s4_lines_r   <= s3_lines_r;
+    s4_short_r   <= s3_short_r;
 
     s5_side_r    <= s4_side_r;
     s5_miss_r    <= s4_miss_r;
@@ -219,6 +229,7 @@ module msm_row_locate
     s5_base_r    <= s4_base_r;
     s5_prod_r    <= s5_prod;
     s5_lines_r   <= s4_lines_r;
+    s5_short_r   <= s4_short_r;
 
     s6_side_r    <= s5_side_r;
     s6_miss_r    <= s5_miss_r;
@@ -226,6 +237,7 @@ module msm_row_locate
     s6_fmt_r     <= s5_fmt_r;
     s6_line_r    <= s5_base_r + s5_prod_r;
     s6_lines_r   <= s5_lines_r;
+    s6_short_r   <= s5_short_r;
 
     s7_side_r    <= s6_side_r;
     s7_err_r     <= s6_err;
@@ -233,6 +245,8 @@ module msm_row_locate
     s7_fmt_r     <= s6_fmt_r;
     s7_line_r    <= s6_line_r;
     s7_lines_r   <= s6_lines_r;
+    s7_miss_r    <= s6_miss_r;
+    s7_short_r   <= s6_short_r && !s6_miss_r;
   end
 
   assign o_valid = s7_valid_r;
@@ -241,6 +255,8 @@ module msm_row_locate
   assign o_line  = s7_line_r;
   assign o_lines = s7_lines_r;
   assign o_err   = s7_err_r;
+  assign o_miss  = s7_miss_r;
+  assign o_short = s7_short_r;
   assign o_side  = s7_side_r;
 
 `ifndef SYNTHESIS

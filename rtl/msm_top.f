@@ -1,4 +1,5 @@
 rtl/msm_pkg.sv
+rtl/msm_fe_pkg.sv
 rtl/common/msm_skid.sv
 rtl/common/msm_fifo.sv
 rtl/common/msm_ram_sp.sv
@@ -21,6 +22,11 @@ rtl/msm_fe_bag.sv
 rtl/msm_fe_elem.sv
 rtl/msm_fe_classify.sv
 rtl/msm_fe_dispatch.sv
+rtl/msm_fe_chunk.sv
+rtl/msm_fe_bwd_tables.sv
+rtl/msm_fe_bwd_walk.sv
+rtl/msm_fe_bwd_disp.sv
+rtl/msm_fe_bwd.sv
 rtl/msm_frontend.sv
 rtl/msm_sched_hist.sv
 rtl/msm_sched.sv

@@ -216,6 +216,16 @@ module msm_top
   logic      bag_done;
   logic      fe_log_valid;
   errlog_t   fe_log;
+  logic      fe_skip;
+  // update records wait for the optimizer, which takes them
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      fe_upd_valid;
+  upd_t      fe_upd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      fe_upd_ready;
+
+  // no optimizer in this build yet, so a backward job waits at its first record
+  assign fe_upd_ready = 1'b0;
   logic      mg_log_valid;
   errlog_t   mg_log;
   logic      out_log_valid;
@@ -330,8 +340,13 @@ module msm_top
     .i_jout_ready       (jout_ready),
     .o_jout             (jout),
     .i_slot_free        (slot_free),
+    .o_upd_valid        (fe_upd_valid),
+    .i_upd_ready        (fe_upd_ready),
+    .o_upd              (fe_upd),
+    .i_job_done         (done_valid),
     .o_log_valid        (fe_log_valid),
     .o_log              (fe_log),
+    .o_skip             (fe_skip),
     .o_idle             (fe_idle)
   );
 
@@ -569,6 +584,7 @@ module msm_top
     stat_term.merge_hit     = merge_hit;
     stat_term.ecc_corr      = ecc_corr;
     stat_term.ecc_uncorr    = ecc_uncorr;
+    stat_term.fe_skip       = fe_skip;
     stat_term.tbl0_rvalid   = m_axi_tbl0_rvalid;
     stat_term.tbl0_rready   = m_axi_tbl0_rready;
     stat_term.tbl1_rvalid   = m_axi_tbl1_rvalid;

@@ -1,4 +1,5 @@
 rtl/msm_pkg.sv
+rtl/msm_fe_pkg.sv
 rtl/common/msm_skid.sv
 rtl/common/msm_fifo.sv
 rtl/common/msm_ram_sp.sv
@@ -11,4 +12,9 @@ rtl/msm_fe_elem.sv
 rtl/msm_fe_fetch.sv
 rtl/msm_fe_job.sv
 rtl/msm_fe_offs.sv
+rtl/msm_fe_chunk.sv
+rtl/msm_fe_bwd_tables.sv
+rtl/msm_fe_bwd_walk.sv
+rtl/msm_fe_bwd_disp.sv
+rtl/msm_fe_bwd.sv
 rtl/msm_frontend.sv
