@@ -78,6 +78,7 @@ include dv/unit/landing/landing.mk
 include dv/unit/onchip/onchip.mk
 include dv/unit/sched/sched.mk
 include dv/unit/rde/rde.mk
+include dv/unit/fe/fe.mk
 include dv/unit/regs/regs.mk
 include dv/tests/fpu/fpu.mk
 include dv/mutants/mutants.mk

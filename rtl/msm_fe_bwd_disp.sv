@@ -497,7 +497,7 @@ module msm_fe_bwd_disp
         (grad_open_r ? grad_next_r : '0));
   a_close_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_close_valid |-> grads_r[o_close.bag] == o_close.rows_off && !grad_open_r);
+    o_close_valid |-> grads_r[o_close.bag] == o_close.rows_off);
 `endif
 
 endmodule

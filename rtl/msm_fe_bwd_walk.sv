@@ -52,6 +52,7 @@ module msm_fe_bwd_walk
     output logic [  BAG_LEN_W-1:0] o_fac_len,
     output logic [            3:0] o_fac_word,
     output logic                   o_fetch_end,
+    output logic                   o_offs_end,
 
     // walk records
     output logic  o_rec_valid,
@@ -115,6 +116,8 @@ module msm_fe_bwd_walk
   map_word_t                         word_r          [2];
   map_meta_t                         meta_r          [2];
   logic      [         INFLIGHT-1:0] inflight_r;
+  logic      [       LOCATE_LAT-1:0] mpipe_valid_r;
+  entry_e                            mpipe_kind_r    [LOCATE_LAT];
   tmeta_t                            tmeta_r;
   logic      [           PEND_W-1:0] ref_pend_r;
   logic      [           PEND_W-1:0] fac_pend_r;
@@ -150,6 +153,8 @@ module msm_fe_bwd_walk
   logic                              tab_last;
 
   logic                              loc_valid;
+  logic                              row_valid;
+  side_t                             row_side;
   tier_e                             loc_tier;
   fmt_e                              loc_fmt;
   logic      [      LINE_ADDR_W-1:0] loc_line;
@@ -244,6 +249,9 @@ module msm_fe_bwd_walk
   end
 
   assign take_off = take_row || take_off0;
+
+  // every offsets element of a job is taken once its end entry is reached
+  assign o_offs_end = state_r == W_IDLE && i_tab_valid && i_tab.kind == BT_END && o_tab_ready;
 
   // table fields for the output stage, a job entry in the low bits
   always_comb begin
@@ -376,13 +384,13 @@ module msm_fe_bwd_walk
   ) u_locate (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(issue),
+      .i_valid(issue && side.kind == E_ROW),
       .i_index(row_val),
       .i_sel  (par_r),
       .i_side (side),
       .i_words(word_r),
       .i_metas(meta_r),
-      .o_valid(loc_valid),
+      .o_valid(row_valid),
       .o_tier (loc_tier),
       .o_fmt  (loc_fmt),
       .o_line (loc_line),
@@ -390,8 +398,33 @@ module msm_fe_bwd_walk
       .o_err  (loc_err),
       .o_miss (loc_miss),
       .o_short(loc_short),
-      .o_side (loc_side)
+      .o_side (row_side)
   );
+
+  // job, table and end entries keep their place beside the lanes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mpipe_valid_r <= '0;
+    end else begin
+      mpipe_valid_r <= {mpipe_valid_r[LOCATE_LAT-2:0], issue && side.kind != E_ROW};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mpipe_kind_r[0] <= side.kind;
+    for (int k = 1; k < LOCATE_LAT; k++) begin
+      mpipe_kind_r[k] <= mpipe_kind_r[k-1];
+    end
+  end
+
+  assign loc_valid = row_valid || mpipe_valid_r[LOCATE_LAT-1];
+  always_comb begin
+    loc_side = row_side;
+    if (!row_valid) begin
+      loc_side      = '0;
+      loc_side.kind = mpipe_kind_r[LOCATE_LAT-1];
+    end
+  end
 
   // row checks; offsets errors stand alone, the other causes are taken together
   assign meta_pop = loc_valid && loc_side.kind != E_ROW;
@@ -490,7 +523,8 @@ module msm_fe_bwd_walk
       .CHUNK  (REF_CHUNK),
       .COUNT_W(REF_CNT_W),
       .BEATS_W(BEATS_W),
-      .DEPTH  (REF_DEPTH)
+      .DEPTH  (REF_DEPTH),
+      .ALIGN  (1'b0)
   ) u_ref_chunk (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -515,7 +549,8 @@ module msm_fe_bwd_walk
       .CHUNK  (REF_CHUNK),
       .COUNT_W(REF_CNT_W),
       .BEATS_W(BEATS_W),
-      .DEPTH  (REF_DEPTH)
+      .DEPTH  (REF_DEPTH),
+      .ALIGN  (1'b0)
   ) u_fac_chunk (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -573,6 +608,9 @@ module msm_fe_bwd_walk
   a_bag_refs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     r_ref_valid_r && !r_end_r |-> r_count_r != '0 && r_count_r <= REF_CNT_W'(MAX_REFS));
+  a_lanes_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(row_valid && mpipe_valid_r[LOCATE_LAT-1]) && (!row_valid || row_side.kind == E_ROW));
   a_pend_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ref_pend_r != '1 && fac_pend_r != '1);

@@ -5,7 +5,8 @@ module msm_fe_chunk
     parameter int CHUNK = ARRAY_CHUNK,
     parameter int COUNT_W = REF_CNT_W,
     parameter int BEATS_W = 7,
-    parameter int DEPTH = 4
+    parameter int DEPTH = 4,
+    parameter bit ALIGN = 1'b1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -18,7 +19,7 @@ module msm_fe_chunk
     input  logic                   i_arr_end,
     output logic [$clog2(DEPTH+3):0] o_arr_count,
 
-    // element fetches of at most CHUNK elements, aligned to CHUNK after the first
+    // element fetches of at most CHUNK elements, aligned to CHUNK after the first when ALIGN
     output logic                   o_req_valid,
     input  logic                   i_req_ready,
     output logic [LINE_ADDR_W-1:0] o_req_line,
@@ -86,13 +87,14 @@ module msm_fe_chunk
   // waits for that chunk to be taken, so the end means every fetch is handed on
   assign head_pop = head_valid && !busy_r && !(head.last && out_valid_r);
 
-  // next chunk: up to the next CHUNK boundary
+  // next chunk: up to the next CHUNK boundary, or CHUNK elements so that two arrays
+  // of one length split alike
   assign out_free = !out_valid_r || i_req_ready;
   assign emit = busy_r && out_free;
-  assign room = COUNT_W'(CHUNK) - COUNT_W'(word_r[CHUNK_LOG-1:0]);
+  assign room = ALIGN ? COUNT_W'(CHUNK) - COUNT_W'(word_r[CHUNK_LOG-1:0]) : COUNT_W'(CHUNK);
   assign len = rem_r < room ? rem_r : room;
   assign last_word = word_r + WORD_ADDR_W'(len) - 1'b1;
-  assign beats = BEATS_W'(last_word[CHUNK_LOG+3:4] - word_r[CHUNK_LOG+3:4]) + 1'b1;
+  assign beats = BEATS_W'(last_word[CHUNK_LOG+4:4] - word_r[CHUNK_LOG+4:4]) + 1'b1;
   assign page_left = BEATS_W'(7'd64 - 7'(word_r[9:4]));
 
   always_ff @(posedge i_clk) begin
@@ -152,7 +154,7 @@ module msm_fe_chunk
   a_req_len :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_req_valid |-> o_req_len != '0 && o_req_beats != '0 &&
-        32'(o_req_beats) <= (CHUNK + 15) / 16 && o_req_first == o_req_beats);
+        32'(o_req_beats) <= (CHUNK + 15) / 16 + 32'(!ALIGN) && (!ALIGN || o_req_first == o_req_beats));
   a_end_after_chunks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_end |-> !o_req_valid && !busy_r);
 `endif

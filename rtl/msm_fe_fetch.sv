@@ -7,8 +7,7 @@ module msm_fe_fetch
     parameter int DEPTH_OFFSETS = 16,
     parameter int DEPTH_INDICES = 128,
     parameter int DEPTH_WEIGHTS = 128,
-    parameter int DEPTH_ROWS = 32,
-    parameter int DEPTH_REF_OFFSETS = 32
+    parameter int DEPTH_ROWS = 32
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -56,8 +55,7 @@ module msm_fe_fetch
       1: return DEPTH_OFFSETS;
       2: return DEPTH_INDICES;
       3: return DEPTH_WEIGHTS;
-      4: return DEPTH_ROWS;
-      default: return DEPTH_REF_OFFSETS;
+      default: return DEPTH_ROWS;
     endcase
   endfunction
 

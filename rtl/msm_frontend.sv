@@ -74,7 +74,7 @@ module msm_frontend
     output logic o_idle
 );
 
-  localparam int NUM_STREAMS = 6;
+  localparam int NUM_STREAMS = 5;
   localparam int BEATS_W = 7;
   localparam int ROUND_W = BATCH_W - 3;
   localparam int WORD_ADDR_W = ADDR_W - 2;
@@ -85,7 +85,6 @@ module msm_frontend
   localparam int STREAM_INDICES = int'(HOST_ID_INDICES);
   localparam int STREAM_WEIGHTS = int'(HOST_ID_WEIGHTS);
   localparam int STREAM_ROWS = int'(HOST_ID_ROWS);
-  localparam int STREAM_REF_OFFSETS = int'(HOST_ID_REF_OFFSETS);
   localparam int OWN_W = 2;
 
   typedef enum logic [1:0] {
@@ -209,6 +208,17 @@ module msm_frontend
   // element fetches: the forward walk's or the backward walk's
   logic                     own_bwd;
   logic   [      OWN_W-1:0] own_r;
+  logic                     offs_own;
+  logic   [      OWN_W-1:0] offs_own_r;
+  logic                     offs_end;
+  logic                     fo_req_valid;
+  logic   [     ADDR_W-1:0] fo_req_addr;
+  logic   [    BEATS_W-1:0] fo_req_beats;
+  logic                     fo_beat_ready;
+  logic                     bo_req_valid;
+  logic   [     ADDR_W-1:0] bo_req_addr;
+  logic   [    BEATS_W-1:0] bo_req_beats;
+  logic                     bo_beat_ready;
   logic                     idx_fwd_ready;
   logic                     wgt_fwd_ready;
   logic                     el_idx_valid;
@@ -408,12 +418,12 @@ module msm_frontend
       .i_job_half    (walk_half),
       .i_walk_done   (offs_done),
       .i_sample      (offs_sample),
-      .o_req_valid   (req_valid[STREAM_OFFSETS]),
-      .i_req_ready   (req_ready[STREAM_OFFSETS]),
-      .o_req_addr    (req_addr[STREAM_OFFSETS]),
-      .o_req_beats   (req_beats[STREAM_OFFSETS]),
-      .i_beat_valid  (beat_valid[STREAM_OFFSETS]),
-      .o_beat_ready  (beat_ready[STREAM_OFFSETS]),
+      .o_req_valid   (fo_req_valid),
+      .i_req_ready   (!offs_own && req_ready[STREAM_OFFSETS]),
+      .o_req_addr    (fo_req_addr),
+      .o_req_beats   (fo_req_beats),
+      .i_beat_valid  (!offs_own && beat_valid[STREAM_OFFSETS]),
+      .o_beat_ready  (fo_beat_ready),
       .i_beat_data   (beat_data[STREAM_OFFSETS]),
       .i_beat_err    (beat_err[STREAM_OFFSETS]),
       .o_landed_seq  (landed_seq),
@@ -685,18 +695,27 @@ module msm_frontend
   assign cls_rsp_valid = i_pl_rsp_valid && pl_owner_r[PL_LAT-1] == PL_CLS;
 
   // A backward job is handed on once the forward walk has handed on every fetch of
-  // the jobs before it. It then owns the index and weight fetches until it has handed
-  // on its own, so both element streams stay in job order.
-  assign bwalk_ready = bwd_job_ready && bag_walk_idle;
+  // the jobs before it and taken their offsets. It then owns the index and weight
+  // fetches until it has handed on its own, and the offsets stream until it has taken
+  // its last offset, so every host stream stays in job order.
+  assign bwalk_ready = bwd_job_ready && bag_walk_idle && offs_idle;
   assign own_bwd     = own_r != '0;
+  assign offs_own    = offs_own_r != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      own_r <= '0;
+      own_r      <= '0;
+      offs_own_r <= '0;
     end else begin
-      own_r <= own_r + OWN_W'(bwalk_valid && bwalk_ready) - OWN_W'(fetch_end);
+      own_r      <= own_r + OWN_W'(bwalk_valid && bwalk_ready) - OWN_W'(fetch_end);
+      offs_own_r <= offs_own_r + OWN_W'(bwalk_valid && bwalk_ready) - OWN_W'(offs_end);
     end
   end
+
+  assign req_valid[STREAM_OFFSETS]  = offs_own ? bo_req_valid : fo_req_valid;
+  assign req_addr[STREAM_OFFSETS]   = offs_own ? bo_req_addr : fo_req_addr;
+  assign req_beats[STREAM_OFFSETS]  = offs_own ? bo_req_beats : fo_req_beats;
+  assign beat_ready[STREAM_OFFSETS] = offs_own ? bo_beat_ready : fo_beat_ready;
 
   assign el_idx_valid  = own_bwd ? ref_valid : idx_valid;
   assign el_idx_line   = own_bwd ? ref_line : idx_line;
@@ -728,7 +747,7 @@ module msm_frontend
       .i_bdesc_we       (bdesc_we),
       .i_bdesc_addr     (bdesc_addr),
       .i_bdesc          (bdesc),
-      .i_job_valid      (bwalk_valid && bag_walk_idle),
+      .i_job_valid      (bwalk_valid && bag_walk_idle && offs_idle),
       .o_job_ready      (bwd_job_ready),
       .i_job            (bwalk_job),
       .o_walk_done      (bwalk_done),
@@ -740,14 +759,14 @@ module msm_frontend
       .o_rows_beat_ready(beat_ready[STREAM_ROWS]),
       .i_rows_beat_data (beat_data[STREAM_ROWS]),
       .i_rows_beat_err  (beat_err[STREAM_ROWS]),
-      .o_offs_req_valid (req_valid[STREAM_REF_OFFSETS]),
-      .i_offs_req_ready (req_ready[STREAM_REF_OFFSETS]),
-      .o_offs_req_addr  (req_addr[STREAM_REF_OFFSETS]),
-      .o_offs_req_beats (req_beats[STREAM_REF_OFFSETS]),
-      .i_offs_beat_valid(beat_valid[STREAM_REF_OFFSETS]),
-      .o_offs_beat_ready(beat_ready[STREAM_REF_OFFSETS]),
-      .i_offs_beat_data (beat_data[STREAM_REF_OFFSETS]),
-      .i_offs_beat_err  (beat_err[STREAM_REF_OFFSETS]),
+      .o_offs_req_valid (bo_req_valid),
+      .i_offs_req_ready (offs_own && req_ready[STREAM_OFFSETS]),
+      .o_offs_req_addr  (bo_req_addr),
+      .o_offs_req_beats (bo_req_beats),
+      .i_offs_beat_valid(offs_own && beat_valid[STREAM_OFFSETS]),
+      .o_offs_beat_ready(bo_beat_ready),
+      .i_offs_beat_data (beat_data[STREAM_OFFSETS]),
+      .i_offs_beat_err  (beat_err[STREAM_OFFSETS]),
       .o_pl_req_valid   (bwd_pl_valid),
       .i_pl_req_ready   (bwd_pl_ready),
       .o_pl_req_copy    (bwd_pl_copy),
@@ -770,6 +789,7 @@ module msm_frontend
       .o_fac_len        (fac_len),
       .o_fac_word       (fac_word),
       .o_fetch_end      (fetch_end),
+      .o_offs_end       (offs_end),
       .i_ref_pair_valid (ipair_valid),
       .o_ref_pair_ready (ipair_bwd_ready),
       .i_ref_pair_data  (ipair_data),
@@ -841,7 +861,7 @@ module msm_frontend
   assign o_log = bwd_log_valid ? bwd_log : log_r;
 
   assign o_idle = fetch_idle && job_idle && offs_idle && bag_idle && idx_idle && wgt_idle &&
-      cls_idle && disp_idle && !log_valid_r && bwd_idle && own_r == '0;
+      cls_idle && disp_idle && !log_valid_r && bwd_idle && own_r == '0 && offs_own_r == '0;
 
 `ifndef SYNTHESIS
   a_pl_stable :
@@ -877,7 +897,10 @@ module msm_frontend
         (own_bwd |-> !(idx_valid && idx_fwd_ready)));
   a_own_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    own_r != '1 && !(fetch_end && own_r == '0));
+    own_r != '1 && !(fetch_end && own_r == '0) && offs_own_r != '1 &&
+        !(offs_end && offs_own_r == '0));
+  a_offs_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !offs_own |-> !bo_req_valid);
   a_upd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_upd_valid && !i_upd_ready |=> o_upd_valid && $stable(

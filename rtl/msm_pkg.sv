@@ -86,7 +86,6 @@ package msm_pkg;
   localparam logic [HOST_ID_W-1:0] HOST_ID_INDICES = 4'd2;
   localparam logic [HOST_ID_W-1:0] HOST_ID_WEIGHTS = 4'd3;
   localparam logic [HOST_ID_W-1:0] HOST_ID_ROWS = 4'd4;
-  localparam logic [HOST_ID_W-1:0] HOST_ID_REF_OFFSETS = 4'd5;
   localparam logic [HOST_ID_W-1:0] HOST_WR_ID = 4'd0;
 
   // AXI codes
