@@ -49,13 +49,13 @@ module msm_fe_bag
 
 
     // admitted bags
-    output logic                 o_bag_valid,
-    input  logic                 i_bag_ready,
-    output close_t               o_bag,
-    output logic   [TABLE_W-1:0] o_bag_tpos,
-    output logic                 o_bag_copy,
-    output logic                 o_bag_hold,
-    output logic [JOB_CNT_W-1:0] o_bag_need,
+    output logic                   o_bag_valid,
+    input  logic                   i_bag_ready,
+    output close_t                 o_bag,
+    output logic   [  TABLE_W-1:0] o_bag_tpos,
+    output logic                   o_bag_copy,
+    output logic                   o_bag_hold,
+    output logic   [JOB_CNT_W-1:0] o_bag_need,
 
     // index and weight fetches
     output logic                   o_idx_valid,

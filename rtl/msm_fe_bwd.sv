@@ -98,46 +98,46 @@ module msm_fe_bwd
     output logic o_idle
 );
 
-  logic                   tab_valid;
-  logic                   tab_ready;
-  btab_t                  tab;
-  logic                   rows_valid;
-  logic                   rows_ready;
-  logic [LINE_ADDR_W-1:0] rows_line;
-  logic [    BEATS_W-1:0] rows_beats;
-  logic [    BEATS_W-1:0] rows_first;
-  logic [  BAG_LEN_W-1:0] rows_len;
-  logic [            3:0] rows_word;
-  logic                   offs_valid;
-  logic                   offs_ready;
-  logic [LINE_ADDR_W-1:0] offs_line;
-  logic [    BEATS_W-1:0] offs_beats;
-  logic [    BEATS_W-1:0] offs_first;
-  logic [  BAG_LEN_W-1:0] offs_len;
-  logic [            3:0] offs_word;
-  logic                   row_pair_valid;
-  logic                   row_pair_ready;
-  logic [           31:0] row_pair_data  [2];
-  logic [            1:0] row_pair_err;
-  logic                   row_pair_two;
-  logic                   off_pair_valid;
-  logic                   off_pair_ready;
-  logic [           31:0] off_pair_data  [2];
-  logic [            1:0] off_pair_err;
-  logic                   off_pair_two;
+  logic                    tab_valid;
+  logic                    tab_ready;
+  btab_t                   tab;
+  logic                    rows_valid;
+  logic                    rows_ready;
+  logic  [LINE_ADDR_W-1:0] rows_line;
+  logic  [    BEATS_W-1:0] rows_beats;
+  logic  [    BEATS_W-1:0] rows_first;
+  logic  [  BAG_LEN_W-1:0] rows_len;
+  logic  [            3:0] rows_word;
+  logic                    offs_valid;
+  logic                    offs_ready;
+  logic  [LINE_ADDR_W-1:0] offs_line;
+  logic  [    BEATS_W-1:0] offs_beats;
+  logic  [    BEATS_W-1:0] offs_first;
+  logic  [  BAG_LEN_W-1:0] offs_len;
+  logic  [            3:0] offs_word;
+  logic                    row_pair_valid;
+  logic                    row_pair_ready;
+  logic  [           31:0] row_pair_data  [2];
+  logic  [            1:0] row_pair_err;
+  logic                    row_pair_two;
+  logic                    off_pair_valid;
+  logic                    off_pair_ready;
+  logic  [           31:0] off_pair_data  [2];
+  logic  [            1:0] off_pair_err;
+  logic                    off_pair_two;
   // the walk counts its elements, so the chunk ends are not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                   row_pair_last;
-  logic                   off_pair_last;
+  logic                    row_pair_last;
+  logic                    off_pair_last;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                   rec_valid;
-  logic                   rec_ready;
-  brec_t                  rec;
-  logic                   tables_idle;
-  logic                   rows_idle;
-  logic                   offs_idle;
-  logic                   walk_idle;
-  logic                   disp_idle;
+  logic                    rec_valid;
+  logic                    rec_ready;
+  brec_t                   rec;
+  logic                    tables_idle;
+  logic                    rows_idle;
+  logic                    offs_idle;
+  logic                    walk_idle;
+  logic                    disp_idle;
 
   msm_fe_bwd_tables #(
       .BEATS_W(BEATS_W)

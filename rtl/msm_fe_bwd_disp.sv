@@ -71,70 +71,70 @@ module msm_fe_bwd_disp
     logic [SEQ_W-1:0] target_on;
   } close_ent_t;
 
-  phase_e                 phase_r;
+  phase_e                               phase_r;
   // the completion count is used only while the job record waits
   /* verilator lint_off UNUSEDSIGNAL */
-  rjob_t                  job_r;
+  rjob_t                                job_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  rtable_t                tab_r;
-  logic [BAG_SLOT_W-1:0]  bag_r;
-  logic [    UNIQ_W-1:0]  uniq_r;
-  logic [ ROW_CNT_W-1:0]  rem_r;
-  logic [ ROW_CNT_W-1:0]  ord_r;
-  err_t                   err_r;
-  logic [LINE_ADDR_W-1:0] state_line_r;
-  logic                   held_valid_r;
-  row_t                   held_r;
-  logic                   elem_idx_r;
-  logic [     SEQ_W-1:0]  off_push_r;
-  logic [     SEQ_W-1:0]  off_pop_r;
-  logic [     SEQ_W-1:0]  on_push_r;
-  logic [     SEQ_W-1:0]  on_pop_r;
-  logic                   log_valid_r;
-  errlog_t                log_r;
+  rtable_t                              tab_r;
+  logic       [         BAG_SLOT_W-1:0] bag_r;
+  logic       [             UNIQ_W-1:0] uniq_r;
+  logic       [          ROW_CNT_W-1:0] rem_r;
+  logic       [          ROW_CNT_W-1:0] ord_r;
+  err_t                                 err_r;
+  logic       [        LINE_ADDR_W-1:0] state_line_r;
+  logic                                 held_valid_r;
+  row_t                                 held_r;
+  logic                                 elem_idx_r;
+  logic       [              SEQ_W-1:0] off_push_r;
+  logic       [              SEQ_W-1:0] off_pop_r;
+  logic       [              SEQ_W-1:0] on_push_r;
+  logic       [              SEQ_W-1:0] on_pop_r;
+  logic                                 log_valid_r;
+  errlog_t                              log_r;
 
-  rjob_t                  rec_job;
-  rtable_t                rec_tab;
-  rbag_t                  rec_bag;
-  rskip_t                 rec_skip;
-  logic                   job_go;
-  logic                   bag_go;
-  logic                   upd_fire;
-  logic                   target_room;
-  logic                   elem_ok;
-  logic                   elem_take;
-  logic                   elem_last;
-  logic [           31:0] elem_ref;
-  logic [           31:0] elem_factor;
-  logic                   elem_err;
-  logic                   elem_bad;
-  logic                   elem_grad;
-  row_t                   grad_row;
-  row_t                   target_row;
-  row_t                   state_row;
-  logic                   off_push;
-  row_t                   off_push_row;
-  logic                   on_push;
-  logic                   off_push_ready;
-  logic                   on_push_ready;
-  logic                   close_push;
-  logic                   close_push_ready;
-  close_ent_t             close_push_data;
-  logic                   close_valid;
-  close_ent_t             close_head;
-  logic [     SEQ_W-1:0]  off_gap;
-  logic [     SEQ_W-1:0]  on_gap;
-  logic                   flush_ok;
+  rjob_t                                rec_job;
+  rtable_t                              rec_tab;
+  rbag_t                                rec_bag;
+  rskip_t                               rec_skip;
+  logic                                 job_go;
+  logic                                 bag_go;
+  logic                                 upd_fire;
+  logic                                 target_room;
+  logic                                 elem_ok;
+  logic                                 elem_take;
+  logic                                 elem_last;
+  logic       [                   31:0] elem_ref;
+  logic       [                   31:0] elem_factor;
+  logic                                 elem_err;
+  logic                                 elem_bad;
+  logic                                 elem_grad;
+  row_t                                 grad_row;
+  row_t                                 target_row;
+  row_t                                 state_row;
+  logic                                 off_push;
+  row_t                                 off_push_row;
+  logic                                 on_push;
+  logic                                 off_push_ready;
+  logic                                 on_push_ready;
+  logic                                 close_push;
+  logic                                 close_push_ready;
+  close_ent_t                           close_push_data;
+  logic                                 close_valid;
+  close_ent_t                           close_head;
+  logic       [              SEQ_W-1:0] off_gap;
+  logic       [              SEQ_W-1:0] on_gap;
+  logic                                 flush_ok;
   // fill levels are not needed, the ready outputs are used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(OFF_DEPTH+3):0] off_count;
-  logic [$clog2(ON_DEPTH+3):0]  on_count;
-  logic [$clog2(CLOSE_DEPTH+3):0] close_count;
+  logic       [  $clog2(OFF_DEPTH+3):0] off_count;
+  logic       [   $clog2(ON_DEPTH+3):0] on_count;
+  logic       [$clog2(CLOSE_DEPTH+3):0] close_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign rec_job  = rjob_t'(i_rec.payload[$bits(rjob_t)-1:0]);
-  assign rec_tab  = rtable_t'(i_rec.payload[$bits(rtable_t)-1:0]);
-  assign rec_bag  = rbag_t'(i_rec.payload);
+  assign rec_job = rjob_t'(i_rec.payload[$bits(rjob_t)-1:0]);
+  assign rec_tab = rtable_t'(i_rec.payload[$bits(rtable_t)-1:0]);
+  assign rec_bag = rbag_t'(i_rec.payload);
   assign rec_skip = rskip_t'(i_rec.payload[$bits(rskip_t)-1:0]);
 
   // A job starts once every earlier job has completed. A bag's update record is taken
@@ -202,37 +202,37 @@ module msm_fe_bwd_disp
 
   // rows of the bag
   always_comb begin
-    target_row               = '0;
-    target_row.meta.kind     = ROW_TARGET;
-    target_row.meta.tpos     = tab_r.pos;
-    target_row.meta.bag      = i_slot_seq;
-    target_row.meta.fmt      = rec_bag.fmt;
-    target_row.meta.dim      = tab_r.dim;
-    target_row.meta.weight   = FP32_ONE;
-    target_row.line          = rec_bag.line;
-    target_row.lines         = rec_bag.lines;
+    target_row             = '0;
+    target_row.meta.kind   = ROW_TARGET;
+    target_row.meta.tpos   = tab_r.pos;
+    target_row.meta.bag    = i_slot_seq;
+    target_row.meta.fmt    = rec_bag.fmt;
+    target_row.meta.dim    = tab_r.dim;
+    target_row.meta.weight = FP32_ONE;
+    target_row.line        = rec_bag.line;
+    target_row.lines       = rec_bag.lines;
 
-    state_row                = '0;
-    state_row.meta.kind      = ROW_STATE;
-    state_row.meta.tpos      = tab_r.pos;
-    state_row.meta.bag       = bag_r;
-    state_row.meta.fmt       = FMT_FP32;
-    state_row.meta.dim       = DIM_W'(PART_LANES);
-    state_row.meta.weight    = FP32_ONE;
-    state_row.line           = state_line_r;
-    state_row.lines          = ROW_LINES_W'(1);
+    state_row              = '0;
+    state_row.meta.kind    = ROW_STATE;
+    state_row.meta.tpos    = tab_r.pos;
+    state_row.meta.bag     = bag_r;
+    state_row.meta.fmt     = FMT_FP32;
+    state_row.meta.dim     = DIM_W'(PART_LANES);
+    state_row.meta.weight  = FP32_ONE;
+    state_row.line         = state_line_r;
+    state_row.lines        = ROW_LINES_W'(1);
 
-    grad_row                 = '0;
-    grad_row.meta.kind       = ROW_GRAD;
-    grad_row.meta.tpos       = tab_r.pos;
-    grad_row.meta.bag        = bag_r;
-    grad_row.meta.ord        = ord_r;
-    grad_row.meta.fmt        = job_r.gfmt == GFMT_BF16 ? FMT_BF16 : FMT_FP32;
-    grad_row.meta.dim        = tab_r.dim;
-    grad_row.meta.weighted   = tab_r.factors;
-    grad_row.meta.weight     = tab_r.factors ? elem_factor : FP32_ONE;
-    grad_row.line            = tab_r.grad_line + (LINE_ADDR_W'(elem_ref) << tab_r.pitch_log);
-    grad_row.lines           = tab_r.grad_lines;
+    grad_row               = '0;
+    grad_row.meta.kind     = ROW_GRAD;
+    grad_row.meta.tpos     = tab_r.pos;
+    grad_row.meta.bag      = bag_r;
+    grad_row.meta.ord      = ord_r;
+    grad_row.meta.fmt      = job_r.gfmt == GFMT_BF16 ? FMT_BF16 : FMT_FP32;
+    grad_row.meta.dim      = tab_r.dim;
+    grad_row.meta.weighted = tab_r.factors;
+    grad_row.meta.weight   = tab_r.factors ? elem_factor : FP32_ONE;
+    grad_row.line          = tab_r.grad_line + (LINE_ADDR_W'(elem_ref) << tab_r.pitch_log);
+    grad_row.lines         = tab_r.grad_lines;
   end
 
   // references one a cycle; a bad one is left out and marks the bag
@@ -248,7 +248,7 @@ module msm_fe_bwd_disp
   assign o_fac_ready = o_ref_ready && tab_r.factors;
 
   // the newest gradient row is held until the next one or the bag end sets its last flag
-  assign flush_ok = phase_r == PH_FLUSH && close_push_ready && (!held_valid_r || off_push_ready);
+  assign flush_ok    = phase_r == PH_FLUSH && close_push_ready && (!held_valid_r || off_push_ready);
 
   always_comb begin
     off_push     = 1'b0;
@@ -389,19 +389,19 @@ module msm_fe_bwd_disp
 
   // a bag closes once its rows have left both queues
   always_comb begin
-    close_push_data                = '0;
-    close_push_data.rec.bag        = bag_r;
-    close_push_data.rec.tag        = job_r.tag;
-    close_push_data.rec.sample     = BATCH_W'(uniq_r);
-    close_push_data.rec.table_id   = tab_r.table_id;
-    close_push_data.rec.dim        = tab_r.dim;
-    close_push_data.rec.pool       = POOL_SUM;
-    close_push_data.rec.ofmt       = OFMT_FP32;
-    close_push_data.rec.rows_off   = ord_r;
-    close_push_data.rec.bwd        = 1'b1;
-    close_push_data.rec.err        = err_r;
-    close_push_data.target_off     = off_push_r + SEQ_W'(off_push);
-    close_push_data.target_on      = on_push_r;
+    close_push_data              = '0;
+    close_push_data.rec.bag      = bag_r;
+    close_push_data.rec.tag      = job_r.tag;
+    close_push_data.rec.sample   = BATCH_W'(uniq_r);
+    close_push_data.rec.table_id = tab_r.table_id;
+    close_push_data.rec.dim      = tab_r.dim;
+    close_push_data.rec.pool     = POOL_SUM;
+    close_push_data.rec.ofmt     = OFMT_FP32;
+    close_push_data.rec.rows_off = ord_r;
+    close_push_data.rec.bwd      = 1'b1;
+    close_push_data.rec.err      = err_r;
+    close_push_data.target_off   = off_push_r + SEQ_W'(off_push);
+    close_push_data.target_on    = on_push_r;
   end
 
   assign close_push = flush_ok;
@@ -421,14 +421,14 @@ module msm_fe_bwd_disp
       .o_count     (close_count)
   );
 
-  assign off_gap       = off_pop_r - close_head.target_off;
-  assign on_gap        = on_pop_r - close_head.target_on;
+  assign off_gap = off_pop_r - close_head.target_off;
+  assign on_gap = on_pop_r - close_head.target_on;
   assign o_close_valid = close_valid && !off_gap[SEQ_W-1] && !on_gap[SEQ_W-1];
-  assign o_close       = close_head.rec;
+  assign o_close = close_head.rec;
 
-  assign o_log_valid   = log_valid_r;
-  assign o_log         = log_r;
-  assign o_skip        = log_valid_r;
+  assign o_log_valid = log_valid_r;
+  assign o_log = log_r;
+  assign o_skip = log_valid_r;
 
   assign o_idle = phase_r == PH_REC && !held_valid_r && !o_off_valid && !o_on_valid &&
       !close_valid && !log_valid_r;
@@ -445,8 +445,7 @@ module msm_fe_bwd_disp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_fac_ready |-> i_fac_valid && i_ref_valid && o_ref_ready);
   a_no_stray_pair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ref_ready |-> phase_r == PH_GRAD);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ref_ready |-> phase_r == PH_GRAD);
   a_bag_refs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     upd_fire && i_rec.kind == BR_BAG |-> rec_bag.refs != '0);
@@ -469,7 +468,7 @@ module msm_fe_bwd_disp
   ));
 
   // gradient rows of a bag are numbered from 0, the last one flagged, and counted in its close
-  logic [ROW_CNT_W-1:0] grads_r[BAG_SLOTS];
+  logic [ROW_CNT_W-1:0] grads_r     [BAG_SLOTS];
   logic                 grad_open_r;
   logic [ROW_CNT_W-1:0] grad_next_r;
 

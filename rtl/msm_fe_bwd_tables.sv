@@ -2,7 +2,7 @@ module msm_fe_bwd_tables
   import msm_pkg::*;
   import msm_fe_pkg::*;
 #(
-    parameter int BEATS_W = 7,
+    parameter int BEATS_W   = 7,
     parameter int TAB_DEPTH = 4,
     parameter int ARR_DEPTH = 4
 ) (
@@ -51,33 +51,33 @@ module msm_fe_bwd_tables
     ST_END
   } state_e;
 
-  state_e                          state_r;
-  bjob_t                           job_r;
-  logic   [           NUM_T_W-1:0] pos_r;
-  logic                            rd_valid_r;
-  logic   [           TABLE_W-1:0] rd_pos_r;
-  logic                            rd_last_r;
+  state_e                         state_r;
+  bjob_t                          job_r;
+  logic   [          NUM_T_W-1:0] pos_r;
+  logic                           rd_valid_r;
+  logic   [          TABLE_W-1:0] rd_pos_r;
+  logic                           rd_last_r;
 
-  bdesc_t                          rd_desc;
-  logic                            rd_issue;
-  logic                            rd_last;
-  logic                            tab_push;
-  logic                            tab_push_ready;
-  btab_t                           tab_push_data;
-  logic                            rows_push_ready;
-  logic                            offs_push_ready;
-  logic                            arr_push;
+  bdesc_t                         rd_desc;
+  logic                           rd_issue;
+  logic                           rd_last;
+  logic                           tab_push;
+  logic                           tab_push_ready;
+  btab_t                          tab_push_data;
+  logic                           rows_push_ready;
+  logic                           offs_push_ready;
+  logic                           arr_push;
   // the fill levels are not needed, the ready outputs are used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic   [$clog2(TAB_DEPTH+3):0]  tab_count;
-  logic   [$clog2(ARR_DEPTH+3):0]  rows_count;
-  logic   [$clog2(ARR_DEPTH+3):0]  offs_count;
+  logic   [$clog2(TAB_DEPTH+3):0] tab_count;
+  logic   [$clog2(ARR_DEPTH+3):0] rows_count;
+  logic   [$clog2(ARR_DEPTH+3):0] offs_count;
   // the arrays carry no end entries
-  logic                            rows_end;
-  logic                            offs_end;
+  logic                           rows_end;
+  logic                           offs_end;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                            rows_idle;
-  logic                            offs_idle;
+  logic                           rows_idle;
+  logic                           offs_idle;
 
   assign o_job_ready = state_r == ST_IDLE;
 

@@ -84,14 +84,14 @@ module msm_fe_bwd_walk
 
   // a unique row through the locate lanes; job, table and end entries keep their place there
   typedef struct packed {
-    entry_e             kind;
-    logic [UNIQ_W-1:0]  uniq;
-    logic [32:0]        diff;
-    logic               diff_err;
-    logic [31:0]        start;
-    logic [31:0]        row;
-    logic               row_err;
-    logic               order_bad;
+    entry_e            kind;
+    logic [UNIQ_W-1:0] uniq;
+    logic [32:0]       diff;
+    logic              diff_err;
+    logic [31:0]       start;
+    logic [31:0]       row;
+    logic              row_err;
+    logic              order_bad;
   } side_t;
 
   typedef struct packed {
@@ -101,86 +101,86 @@ module msm_fe_bwd_walk
     logic [WORD_ADDR_W-1:0] state;
   } tmeta_t;
 
-  state_e                            state_r;
-  logic                              par_r;
-  logic      [           UNIQ_W-1:0] u_r;
-  logic                              copy_r;
-  gfmt_e                             gfmt_r;
-  logic                              off0_r;
-  logic      [                 31:0] prev_off_r;
-  logic                              prev_off_err_r;
-  logic      [                 31:0] prev_row_r;
-  logic                              prev_row_err_r;
-  logic                              row_idx_r;
-  logic                              off_idx_r;
-  map_word_t                         word_r          [2];
-  map_meta_t                         meta_r          [2];
-  logic      [         INFLIGHT-1:0] inflight_r;
-  logic      [       LOCATE_LAT-1:0] mpipe_valid_r;
-  entry_e                            mpipe_kind_r    [LOCATE_LAT];
-  tmeta_t                            tmeta_r;
-  logic      [           PEND_W-1:0] ref_pend_r;
-  logic      [           PEND_W-1:0] fac_pend_r;
+  state_e                             state_r;
+  logic                               par_r;
+  logic      [            UNIQ_W-1:0] u_r;
+  logic                               copy_r;
+  gfmt_e                              gfmt_r;
+  logic                               off0_r;
+  logic      [                  31:0] prev_off_r;
+  logic                               prev_off_err_r;
+  logic      [                  31:0] prev_row_r;
+  logic                               prev_row_err_r;
+  logic                               row_idx_r;
+  logic                               off_idx_r;
+  map_word_t                          word_r          [         2];
+  map_meta_t                          meta_r          [         2];
+  logic      [          INFLIGHT-1:0] inflight_r;
+  logic      [        LOCATE_LAT-1:0] mpipe_valid_r;
+  entry_e                             mpipe_kind_r    [LOCATE_LAT];
+  tmeta_t                             tmeta_r;
+  logic      [            PEND_W-1:0] ref_pend_r;
+  logic      [            PEND_W-1:0] fac_pend_r;
 
   // output stage
-  logic                              r_rec_valid_r;
-  brec_t                             r_rec_r;
-  logic                              r_ref_valid_r;
-  logic                              r_fac_valid_r;
-  logic                              r_end_r;
-  logic      [      WORD_ADDR_W-1:0] r_ref_word_r;
-  logic      [      WORD_ADDR_W-1:0] r_fac_word_r;
-  logic      [        REF_CNT_W-1:0] r_count_r;
+  logic                               r_rec_valid_r;
+  brec_t                              r_rec_r;
+  logic                               r_ref_valid_r;
+  logic                               r_fac_valid_r;
+  logic                               r_end_r;
+  logic      [       WORD_ADDR_W-1:0] r_ref_word_r;
+  logic      [       WORD_ADDR_W-1:0] r_fac_word_r;
+  logic      [         REF_CNT_W-1:0] r_count_r;
 
-  logic      [                 31:0] row_val;
-  logic                              row_err;
-  logic      [                 31:0] off_val;
-  logic                              off_err;
-  logic                              take_row;
-  logic                              take_off;
-  logic                              take_off0;
-  logic                              room;
-  logic                              meta_push;
-  logic                              meta_push_ready;
-  logic                              meta_valid;
-  logic      [          $bits(tmeta_t)-1:0] meta_push_data;
-  logic      [          $bits(tmeta_t)-1:0] meta_head;
-  logic                              issue;
-  side_t                             side;
-  tmeta_t                            tab_meta;
-  rjob_t                             job_meta;
-  logic      [            DIM_W-1:0] dim;
-  logic                              tab_last;
+  logic      [                  31:0] row_val;
+  logic                               row_err;
+  logic      [                  31:0] off_val;
+  logic                               off_err;
+  logic                               take_row;
+  logic                               take_off;
+  logic                               take_off0;
+  logic                               room;
+  logic                               meta_push;
+  logic                               meta_push_ready;
+  logic                               meta_valid;
+  logic      [    $bits(tmeta_t)-1:0] meta_push_data;
+  logic      [    $bits(tmeta_t)-1:0] meta_head;
+  logic                               issue;
+  side_t                              side;
+  tmeta_t                             tab_meta;
+  rjob_t                              job_meta;
+  logic      [             DIM_W-1:0] dim;
+  logic                               tab_last;
 
-  logic                              loc_valid;
-  logic                              row_valid;
-  side_t                             row_side;
-  tier_e                             loc_tier;
-  fmt_e                              loc_fmt;
-  logic      [      LINE_ADDR_W-1:0] loc_line;
-  logic      [      ROW_LINES_W-1:0] loc_lines;
-  logic                              loc_err;
-  logic                              loc_miss;
-  logic                              loc_short;
-  side_t                             loc_side;
-  tmeta_t                            out_tmeta;
-  rbag_t                             out_bag;
-  rskip_t                            out_skip;
-  err_t                              out_cause;
-  logic                              out_zero;
-  logic      [      WORD_ADDR_W-1:0] out_state;
-  logic                              meta_pop;
+  logic                               loc_valid;
+  logic                               row_valid;
+  side_t                              row_side;
+  tier_e                              loc_tier;
+  fmt_e                               loc_fmt;
+  logic      [       LINE_ADDR_W-1:0] loc_line;
+  logic      [       ROW_LINES_W-1:0] loc_lines;
+  logic                               loc_err;
+  logic                               loc_miss;
+  logic                               loc_short;
+  side_t                              loc_side;
+  tmeta_t                             out_tmeta;
+  rbag_t                              out_bag;
+  rskip_t                             out_skip;
+  err_t                               out_cause;
+  logic                               out_zero;
+  logic      [       WORD_ADDR_W-1:0] out_state;
+  logic                               meta_pop;
 
-  logic                              rec_push_ready;
-  logic                              ref_push_ready;
-  logic                              fac_push_ready;
-  logic                              ref_end;
-  logic                              fac_end;
-  logic                              ref_idle;
-  logic                              fac_idle;
-  logic      [$clog2(REC_DEPTH+3):0] rec_count;
-  logic      [$clog2(REF_DEPTH+3):0] ref_count;
-  logic      [$clog2(REF_DEPTH+3):0] fac_count;
+  logic                               rec_push_ready;
+  logic                               ref_push_ready;
+  logic                               fac_push_ready;
+  logic                               ref_end;
+  logic                               fac_end;
+  logic                               ref_idle;
+  logic                               fac_idle;
+  logic      [ $clog2(REC_DEPTH+3):0] rec_count;
+  logic      [ $clog2(REF_DEPTH+3):0] ref_count;
+  logic      [ $clog2(REF_DEPTH+3):0] fac_count;
   // the meta fill level is not needed, the ready output is used
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [$clog2(META_DEPTH+3):0] meta_count;
@@ -195,27 +195,31 @@ module msm_fe_bwd_walk
   assign o_off_ready = take_off && (!i_off_two || off_idx_r);
 
   // every entry in the lanes or the output stage has room reserved downstream
-  assign room = 32'(rec_count) + 32'($countones(inflight_r)) < REC_DEPTH &&
-      32'(ref_count) + 32'($countones(inflight_r)) < REF_DEPTH &&
-      32'(fac_count) + 32'($countones(inflight_r)) < REF_DEPTH;
+  assign room = 32'(rec_count) + 32'($countones(
+      inflight_r
+  )) < REC_DEPTH && 32'(ref_count) + 32'($countones(
+      inflight_r
+  )) < REF_DEPTH && 32'(fac_count) + 32'($countones(
+      inflight_r
+  )) < REF_DEPTH;
 
   assign dim = meta_r[par_r].dim;
   assign tab_last = u_r == i_tab.desc.uniq - 1'b1;
 
   // walk of the tables and their unique rows
   always_comb begin
-    meta_push = 1'b0;
-    take_row  = 1'b0;
-    take_off0 = 1'b0;
-    issue     = 1'b0;
-    o_tab_ready = 1'b0;
-    side      = '0;
-    side.uniq = u_r;
-    side.row  = row_val;
-    side.row_err = row_err;
-    side.start = prev_off_r;
-    side.diff = {1'b0, off_val} - {1'b0, prev_off_r};
-    side.diff_err = off_err || prev_off_err_r;
+    meta_push      = 1'b0;
+    take_row       = 1'b0;
+    take_off0      = 1'b0;
+    issue          = 1'b0;
+    o_tab_ready    = 1'b0;
+    side           = '0;
+    side.uniq      = u_r;
+    side.row       = row_val;
+    side.row_err   = row_err;
+    side.start     = prev_off_r;
+    side.diff      = {1'b0, off_val} - {1'b0, prev_off_r};
+    side.diff_err  = off_err || prev_off_err_r;
     side.order_bad = u_r != '0 && !row_err && !prev_row_err_r && row_val <= prev_row_r;
     unique case (state_r)
       W_IDLE: begin
@@ -248,26 +252,26 @@ module msm_fe_bwd_walk
     end
   end
 
-  assign take_off = take_row || take_off0;
+  assign take_off   = take_row || take_off0;
 
   // every offsets element of a job is taken once its end entry is reached
   assign o_offs_end = state_r == W_IDLE && i_tab_valid && i_tab.kind == BT_END && o_tab_ready;
 
   // table fields for the output stage, a job entry in the low bits
   always_comb begin
-    tab_meta                = '0;
-    tab_meta.tab.table_id   = i_tab.desc.table_id;
-    tab_meta.tab.pos        = i_tab.pos;
-    tab_meta.tab.dim        = dim;
+    tab_meta = '0;
+    tab_meta.tab.table_id = i_tab.desc.table_id;
+    tab_meta.tab.pos = i_tab.pos;
+    tab_meta.tab.dim = dim;
     tab_meta.tab.grad_lines = grad_row_lines(gfmt_r, dim);
-    tab_meta.tab.grad_line  = i_tab.desc.grad_line;
-    tab_meta.tab.pitch_log  = i_tab.desc.pitch_log;
-    tab_meta.tab.grad_rows  = i_tab.desc.grad_rows;
-    tab_meta.tab.factors    = i_tab.desc.factors;
-    tab_meta.refs           = i_tab.desc.refs;
-    tab_meta.factors_addr   = i_tab.desc.factors_addr;
-    tab_meta.state          = i_tab.desc.state;
-    job_meta                = '{
+    tab_meta.tab.grad_line = i_tab.desc.grad_line;
+    tab_meta.tab.pitch_log = i_tab.desc.pitch_log;
+    tab_meta.tab.grad_rows = i_tab.desc.grad_rows;
+    tab_meta.tab.factors = i_tab.desc.factors;
+    tab_meta.refs = i_tab.desc.refs;
+    tab_meta.factors_addr = i_tab.desc.factors_addr;
+    tab_meta.state = i_tab.desc.state;
+    job_meta = '{
         tag: i_tab.job.tag,
         optim: i_tab.job.optim,
         gfmt: i_tab.job.gfmt,
@@ -427,9 +431,9 @@ module msm_fe_bwd_walk
   end
 
   // row checks; offsets errors stand alone, the other causes are taken together
-  assign meta_pop = loc_valid && loc_side.kind != E_ROW;
+  assign meta_pop  = loc_valid && loc_side.kind != E_ROW;
   assign out_tmeta = meta_head;
-  assign out_zero = !loc_side.diff_err && loc_side.diff == '0;
+  assign out_zero  = !loc_side.diff_err && loc_side.diff == '0;
   assign out_state = tmeta_r.state + WORD_ADDR_W'(loc_side.row);
 
   always_comb begin
@@ -612,8 +616,7 @@ module msm_fe_bwd_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(row_valid && mpipe_valid_r[LOCATE_LAT-1]) && (!row_valid || row_side.kind == E_ROW));
   a_pend_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ref_pend_r != '1 && fac_pend_r != '1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ref_pend_r != '1 && fac_pend_r != '1);
 `endif
 
 endmodule

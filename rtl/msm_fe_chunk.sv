@@ -2,21 +2,21 @@ module msm_fe_chunk
   import msm_pkg::*;
   import msm_fe_pkg::*;
 #(
-    parameter int CHUNK = ARRAY_CHUNK,
+    parameter int CHUNK   = ARRAY_CHUNK,
     parameter int COUNT_W = REF_CNT_W,
     parameter int BEATS_W = 7,
-    parameter int DEPTH = 4,
-    parameter bit ALIGN = 1'b1
+    parameter int DEPTH   = 4,
+    parameter bit ALIGN   = 1'b1
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // arrays to fetch; an end entry fetches nothing and is reported once reached
-    input  logic                   i_arr_valid,
-    output logic                   o_arr_ready,
-    input  logic [WORD_ADDR_W-1:0] i_arr_word,
-    input  logic [    COUNT_W-1:0] i_arr_count,
-    input  logic                   i_arr_end,
+    input  logic                     i_arr_valid,
+    output logic                     o_arr_ready,
+    input  logic [  WORD_ADDR_W-1:0] i_arr_word,
+    input  logic [      COUNT_W-1:0] i_arr_count,
+    input  logic                     i_arr_end,
     output logic [$clog2(DEPTH+3):0] o_arr_count,
 
     // element fetches of at most CHUNK elements, aligned to CHUNK after the first when ALIGN

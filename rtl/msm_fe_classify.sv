@@ -158,25 +158,25 @@ module msm_fe_classify
   // lookups ahead of the bag walk, one per free slot; the bag takes its bag slot here
   assign o_pl_req_valid = i_bag_valid && i_bag_gate && slot_state_r[fill_ptr_r] == SLOT_FREE &&
       credit_r != '0;
-  assign o_pl_req_copy  = i_bag_copy;
+  assign o_pl_req_copy = i_bag_copy;
   assign o_pl_req_table = i_bag.table_id;
-  assign lookup_fire    = o_pl_req_valid && i_pl_req_ready;
-  assign o_bag_ready    = lookup_fire;
+  assign lookup_fire = o_pl_req_valid && i_pl_req_ready;
+  assign o_bag_ready = lookup_fire;
 
   // active bag
-  assign act_bag        = slot_bag_r[act_ptr_r];
-  assign act_ready      = slot_state_r[act_ptr_r] == SLOT_READY;
-  assign act_token      = act_bag.len == '0;
-  assign act_weighted   = act_bag.pool == POOL_WSUM;
-  assign credit_ok      = 32'(loc_count) + 32'($countones(inflight_r)) < LOC_DEPTH;
-  assign info_ok        = started_r || i_info_ready;
-  assign pair_ok        = i_idx_valid && (!act_weighted || i_wgt_valid);
-  assign issue          = act_ready && credit_ok && info_ok && (act_token || pair_ok);
-  assign issue_pair     = issue && !act_token;
-  assign issue_last     = issue && (act_token || i_idx_last);
+  assign act_bag = slot_bag_r[act_ptr_r];
+  assign act_ready = slot_state_r[act_ptr_r] == SLOT_READY;
+  assign act_token = act_bag.len == '0;
+  assign act_weighted = act_bag.pool == POOL_WSUM;
+  assign credit_ok = 32'(loc_count) + 32'($countones(inflight_r)) < LOC_DEPTH;
+  assign info_ok = started_r || i_info_ready;
+  assign pair_ok = i_idx_valid && (!act_weighted || i_wgt_valid);
+  assign issue = act_ready && credit_ok && info_ok && (act_token || pair_ok);
+  assign issue_pair = issue && !act_token;
+  assign issue_last = issue && (act_token || i_idx_last);
 
-  assign o_idx_ready    = issue_pair;
-  assign o_wgt_ready    = issue_pair && act_weighted;
+  assign o_idx_ready = issue_pair;
+  assign o_wgt_ready = issue_pair && act_weighted;
 
   always_comb begin
     o_info     = act_bag;
@@ -399,7 +399,7 @@ module msm_fe_classify
   end
 
   assign o_slot_avail = credit_r != '0;
-  assign o_slot_seq   = seq_r;
+  assign o_slot_seq = seq_r;
 
   assign o_idle = slots_free && inflight_r == '0 && !o_loc_valid;
 

@@ -79,6 +79,9 @@ module msm_fe_fetch
 
   logic [NUM_STREAMS-1:0] eligible;
   logic [NUM_STREAMS-1:0] grant;
+  logic [NUM_STREAMS-1:0] pick;
+  logic [     ADDR_W-7:0] pick_line;
+  logic [    BEATS_W-1:0] pick_beats;
   logic                   ar_load;
   logic [   STREAM_W-1:0] grant_id;
   logic [NUM_STREAMS-1:0] push;
@@ -93,27 +96,27 @@ module msm_fe_fetch
     end
   end
 
-  // round-robin grant
+  // round-robin grant; the stream count need not be a power of two, so every stream
+  // is compared with each turn and indexed only by constants
   always_comb begin
-    grant    = '0;
+    pick     = '0;
     grant_id = '0;
     found    = 1'b0;
     for (int k = 0; k < NUM_STREAMS; k++) begin
       logic [STREAM_W:0] sum;
-      logic [STREAM_W-1:0] s;
-      sum = (STREAM_W + 1)'(rr_r) + (STREAM_W + 1)'(k);
-      s   = sum >= (STREAM_W + 1)'(NUM_STREAMS) ? STREAM_W'(sum - (STREAM_W + 1)'(NUM_STREAMS)) :
-          STREAM_W'(sum);
-      if (!found && eligible[s]) begin
-        found    = 1'b1;
-        grant[s] = 1'b1;
-        grant_id = s;
+      logic [STREAM_W:0] turn;
+      sum  = (STREAM_W + 1)'(rr_r) + (STREAM_W + 1)'(k);
+      turn = sum >= (STREAM_W + 1)'(NUM_STREAMS) ? sum - (STREAM_W + 1)'(NUM_STREAMS) : sum;
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (!found && turn == (STREAM_W + 1)'(s) && eligible[s]) begin
+          found    = 1'b1;
+          pick[s]  = 1'b1;
+          grant_id = STREAM_W'(s);
+        end
       end
     end
     ar_load = ar_ready && found;
-    if (!ar_load) begin
-      grant = '0;
-    end
+    grant   = ar_load ? pick : '0;
   end
 
   always_comb begin
@@ -131,9 +134,20 @@ module msm_fe_fetch
   end
 
   // address channel, a skid keeps arready off the arbiter and the stream clients
+  always_comb begin
+    pick_line  = '0;
+    pick_beats = '0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (pick[s]) begin
+        pick_line  = pick_line | i_req_addr[s][ADDR_W-1:6];
+        pick_beats = pick_beats | i_req_beats[s];
+      end
+    end
+  end
+
   assign ar_in.id   = HOST_ID_W'(grant_id);
-  assign ar_in.addr = {i_req_addr[grant_id][ADDR_W-1:6], 6'd0};
-  assign ar_in.len  = 8'(i_req_beats[grant_id] - 1'b1);
+  assign ar_in.addr = {pick_line, 6'd0};
+  assign ar_in.len  = 8'(pick_beats - 1'b1);
 
   msm_skid #(
       .WIDTH($bits(ar_t))
@@ -253,7 +267,9 @@ module msm_fe_fetch
     m_axi_rvalid |-> m_axi_rid < HOST_ID_W'(NUM_STREAMS));
   a_req_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    grant != '0 |-> i_req_beats[grant_id] != '0 && i_req_beats[grant_id] <= BEATS_W'(64));
+    grant != '0 |-> pick_beats != '0 && pick_beats <= BEATS_W'(64) && $onehot(
+      grant
+  ));
 `endif
 
 endmodule

@@ -104,10 +104,10 @@ module msm_fe_job
 
   // a backward descriptor's pitch and gradient alignment are checked against D at the lookup
   typedef struct packed {
-    logic [TABLE_W-1:0]  table_id;
-    logic [NUM_T_W-1:0]  position;
-    logic [PITCH_W-1:0]  pitch;
-    logic [3:0]          grad_low;
+    logic [TABLE_W-1:0] table_id;
+    logic [NUM_T_W-1:0] position;
+    logic [PITCH_W-1:0] pitch;
+    logic [3:0]         grad_low;
   } chk_t;
 
   state_e                      state_r;
@@ -239,10 +239,10 @@ module msm_fe_job
       .o_count     (chk_count)
   );
 
-  assign o_chk_copy  = job_r.copy;
+  assign o_chk_copy = job_r.copy;
   assign o_chk_table = chk_head.table_id;
-  assign chk_fire    = o_chk_valid && i_chk_ready;
-  assign dim_bad     = i_chk_rsp_valid && i_chk_rsp_meta.dim == '0;
+  assign chk_fire = o_chk_valid && i_chk_ready;
+  assign dim_bad = i_chk_rsp_valid && i_chk_rsp_meta.dim == '0;
 
   // a gradient row spans at most its pitch, starting on a multiple of it
   assign rsp_grad_lines = grad_row_lines(job_r.gfmt, i_chk_rsp_meta.dim);
@@ -458,7 +458,7 @@ module msm_fe_job
   // Job order for backward jobs. Records go out and complete in ring order, so a job
   // waits for a count of completions: a backward job for every record before its own,
   // and a job after it for the backward job itself.
-  assign jout_fire = o_jout_valid && i_jout_ready;
+  assign jout_fire    = o_jout_valid && i_jout_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

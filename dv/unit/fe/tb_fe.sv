@@ -44,52 +44,52 @@ module tb_fe;
     bit        done;
   } job_t;
 
-  logic                   clk;
-  logic                   rst_n;
-  logic                   job_valid;
-  logic                   job_ready;
-  job_desc_t              job;
-  logic [  HOST_ID_W-1:0] arid;
-  logic [     ADDR_W-1:0] araddr;
-  logic [            7:0] arlen;
-  logic [            2:0] arsize;
-  logic [            1:0] arburst;
-  logic                   arvalid;
-  logic                   arready;
-  logic [  HOST_ID_W-1:0] rid;
-  logic [ AXI_DATA_W-1:0] rdata;
-  logic [            1:0] rresp;
-  logic                   rlast;
-  logic                   rvalid;
-  logic                   rready;
-  logic                   pl_req_valid;
-  logic                   pl_req_ready;
-  logic                   pl_req_copy;
-  logic [    TABLE_W-1:0] pl_req_table;
-  logic                   pl_rsp_valid;
-  map_meta_t              pl_rsp_meta;
-  map_word_t              pl_rsp_word;
-  logic                   off_valid;
-  logic                   off_ready;
-  row_t                   off_row;
-  logic                   on_valid;
-  logic                   on_ready;
-  row_t                   on_row;
-  logic                   close_valid;
-  logic                   close_ready;
-  close_t                 close_rec;
-  logic                   jout_valid;
-  logic                   jout_ready;
-  job_out_t               jout;
-  logic                   slot_free;
-  logic                   upd_valid;
-  logic                   upd_ready;
-  upd_t                   upd;
-  logic                   job_done;
-  logic                   log_valid;
-  errlog_t                log_entry;
-  logic                   skip;
-  logic                   idle;
+  logic                       clk;
+  logic                       rst_n;
+  logic                       job_valid;
+  logic                       job_ready;
+  job_desc_t                  job;
+  logic      [ HOST_ID_W-1:0] arid;
+  logic      [    ADDR_W-1:0] araddr;
+  logic      [           7:0] arlen;
+  logic      [           2:0] arsize;
+  logic      [           1:0] arburst;
+  logic                       arvalid;
+  logic                       arready;
+  logic      [ HOST_ID_W-1:0] rid;
+  logic      [AXI_DATA_W-1:0] rdata;
+  logic      [           1:0] rresp;
+  logic                       rlast;
+  logic                       rvalid;
+  logic                       rready;
+  logic                       pl_req_valid;
+  logic                       pl_req_ready;
+  logic                       pl_req_copy;
+  logic      [   TABLE_W-1:0] pl_req_table;
+  logic                       pl_rsp_valid;
+  map_meta_t                  pl_rsp_meta;
+  map_word_t                  pl_rsp_word;
+  logic                       off_valid;
+  logic                       off_ready;
+  row_t                       off_row;
+  logic                       on_valid;
+  logic                       on_ready;
+  row_t                       on_row;
+  logic                       close_valid;
+  logic                       close_ready;
+  close_t                     close_rec;
+  logic                       jout_valid;
+  logic                       jout_ready;
+  job_out_t                   jout;
+  logic                       slot_free;
+  logic                       upd_valid;
+  logic                       upd_ready;
+  upd_t                       upd;
+  logic                       job_done;
+  logic                       log_valid;
+  errlog_t                    log_entry;
+  logic                       skip;
+  logic                       idle;
 
   msm_frontend #(
       .TIER_LINES(TIER_LINES)
@@ -144,49 +144,49 @@ module tb_fe;
   );
 
   // environment state
-  logic      [31:0] mem           [longint];
-  bit               bad_line      [longint];
-  map_word_t        map_word      [2][NUM_TABLES];
-  map_meta_t        map_meta      [2][NUM_TABLES];
-  job_t             jobs          [$];
-  job_desc_t        ring          [$];
-  exp_row_t         exp_off       [$];
-  exp_row_t         exp_on        [$];
-  exp_close_t       exp_close     [$];
-  exp_upd_t         exp_upd       [$];
-  errlog_t          exp_skip_log  [$];
-  errlog_t          exp_job_log   [$];
-  burst_t           bursts        [16][$];
-  longint           slot_at       [$];
-  longint           next_free;
-  int               bag_seq;
-  int               errors;
-  longint           cycle;
-  int               done_count;
-  int               done_wait;
-  int               jout_count;
-  int               fwd_row_job;
-  int               fwd_row_count;
-  int               fwd_close_job;
-  int               skips_seen;
-  int               skips_expected;
-  int               rows_seen;
-  int               pct_ready;
-  int               latency;
-  bit               perf;
-  longint           first_bwd_row;
-  longint           last_bwd_row;
-  real              bus_cycles;
-  int               cover_cause   [ERR_W];
-  int               cover_bag_err [ERR_W];
-  int               cover_chunked;
-  int               cover_passed;
-  int               cover_on;
-  int               cover_off;
-  int               cover_factors;
-  logic             pl_pipe_valid [2];
-  logic             pl_pipe_copy  [2];
-  logic [TABLE_W-1:0] pl_pipe_table [2];
+  logic       [       31:0] mem            [longint];
+  bit                       bad_line       [longint];
+  map_word_t                map_word       [    2]   [NUM_TABLES];
+  map_meta_t                map_meta       [    2]   [NUM_TABLES];
+  job_t                     jobs           [    $];
+  job_desc_t                ring           [    $];
+  exp_row_t                 exp_off        [    $];
+  exp_row_t                 exp_on         [    $];
+  exp_close_t               exp_close      [    $];
+  exp_upd_t                 exp_upd        [    $];
+  errlog_t                  exp_skip_log   [    $];
+  errlog_t                  exp_job_log    [    $];
+  burst_t                   bursts         [   16]   [         $];
+  longint                   slot_at        [    $];
+  longint                   next_free;
+  int                       bag_seq;
+  int                       errors;
+  longint                   cycle;
+  int                       done_count;
+  int                       done_wait;
+  int                       jout_count;
+  int                       fwd_row_job;
+  int                       fwd_row_count;
+  int                       fwd_close_job;
+  int                       skips_seen;
+  int                       skips_expected;
+  int                       rows_seen;
+  int                       pct_ready;
+  int                       latency;
+  bit                       perf;
+  longint                   first_bwd_row;
+  longint                   last_bwd_row;
+  real                      bus_cycles;
+  int                       cover_cause    [ERR_W];
+  int                       cover_bag_err  [ERR_W];
+  int                       cover_chunked;
+  int                       cover_passed;
+  int                       cover_on;
+  int                       cover_off;
+  int                       cover_factors;
+  logic                     pl_pipe_valid  [    2];
+  logic                     pl_pipe_copy   [    2];
+  logic       [TABLE_W-1:0] pl_pipe_table  [    2];
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -212,7 +212,7 @@ module tb_fe;
   endfunction
 
   task automatic wr32(longint addr, logic [31:0] value);
-    mem[(addr & ADDR_MASK) >> 2] = value;
+    mem[(addr&ADDR_MASK)>>2] = value;
   endtask
 
   function automatic bit bad(longint addr);
@@ -246,9 +246,9 @@ module tb_fe;
   endtask
 
   // target lookup: 0 ok, 1 outside the ranges, 2 address error; format and stride checks apart
-  function automatic int locate(int copy, int tbl, longint x, output tier_e tier,
-                                output fmt_e fmt, output longint line, output int lines,
-                                output bit int8, output bit short);
+  function automatic int locate(int copy, int tbl, longint x, output tier_e tier, output fmt_e fmt,
+                                output longint line, output int lines, output bit int8,
+                                output bit short);
     longint first;
     int dim;
     dim   = int'(map_meta[copy][tbl].dim);
@@ -261,12 +261,12 @@ module tb_fe;
     short = 0;
     for (int r = 0; r < int'(map_meta[copy][tbl].count); r++) begin
       if (x <= longint'(map_word[copy][tbl][r].last_row)) begin
-        tier  = map_word[copy][tbl][r].tier;
-        fmt   = map_word[copy][tbl][r].fmt;
+        tier = map_word[copy][tbl][r].tier;
+        fmt = map_word[copy][tbl][r].fmt;
         lines = lines_of(fmt, dim);
         line  = (longint'(map_word[copy][tbl][r].base) +
                  (x - first) * longint'(map_word[copy][tbl][r].stride)) & ((64'd1 << 42) - 1);
-        int8  = fmt == FMT_INT8;
+        int8 = fmt == FMT_INT8;
         short = int'(map_word[copy][tbl][r].stride) < lines;
         if (tier == TIER_OFF && (line % 64) + lines > 64) return 2;
         if (tier == TIER_ON && line + lines > TIER_LINES) return 2;
@@ -310,8 +310,8 @@ module tb_fe;
 
   // a forward job over off-chip tables 200 and 201, two indices a bag
   task automatic add_forward(int tag, int batch);
-    job_t      j;
-    longint    tlist;
+    job_t   j;
+    longint tlist;
     tlist = alloc(64 * 2, 64);
     for (int t = 0; t < 2; t++) begin
       longint offs;
@@ -348,8 +348,8 @@ module tb_fe;
 
   // expected outcome of one backward table, from memory and map contents
   task automatic expect_table(int jn, job_desc_t jd, int pos, int tbl, bit factors, int uniq,
-                              longint offs, longint refs, longint facs, longint rows,
-                              longint grad, int grows, int pitch, longint state);
+                              longint offs, longint refs, longint facs, longint rows, longint grad,
+                              int grows, int pitch, longint state);
     int     dim;
     int     glines;
     longint prev_row;
@@ -398,8 +398,8 @@ module tb_fe;
       prev_err = r_err;
       for (int b = 0; b < ERR_W; b++) if (cause[b]) cover_cause[b]++;
       if (cause != '0) begin
-        exp_skip_log.push_back('{tag: jd.tag, sample: BATCH_W'(u), table_id: TABLE_W'(tbl),
-                                 cause: cause});
+        exp_skip_log.push_back('{tag: jd.tag, sample : BATCH_W'(u), table_id: TABLE_W'(tbl),
+                               cause: cause});
         skips_expected++;
       end else begin
         upd_t   ur;
@@ -509,8 +509,8 @@ module tb_fe;
   endtask
 
   // random backward table: ascending rows with rare order faults, a few references each
-  task automatic add_bwd_table(int jn, job_desc_t jd, int pos, longint tlist, int tbl,
-                               int uniq, int max_refs, int err_pct, bit big);
+  task automatic add_bwd_table(int jn, job_desc_t jd, int pos, longint tlist, int tbl, int uniq,
+                               int max_refs, int err_pct, bit big);
     longint offs;
     longint refs;
     longint facs;
@@ -524,10 +524,10 @@ module tb_fe;
     int     total;
     bit     factors;
     longint row;
-    int     counts[];
-    dim     = int'(map_meta[jd.copy][tbl].dim);
-    glines  = jd.gfmt == GFMT_BF16 ? (2 * dim + 63) / 64 : (4 * dim + 63) / 64;
-    pitch   = 1;
+    int     counts  [];
+    dim    = int'(map_meta[jd.copy][tbl].dim);
+    glines = jd.gfmt == GFMT_BF16 ? (2 * dim + 63) / 64 : (4 * dim + 63) / 64;
+    pitch  = 1;
     while (pitch < glines) pitch = pitch * 2;
     if ($urandom_range(0, 2) == 0 && pitch < 16) pitch = pitch * 2;
     grows   = $urandom_range(20, 200);
@@ -554,8 +554,8 @@ module tb_fe;
       else row = row + $urandom_range(1, 5);
       if (row < 0) row = 0;
       for (int i = 0; i < counts[u]; i++) begin
-        wr32(refs + 4 * (total + i), 32'($urandom_range(0, 99) < 4 ? grows + $urandom_range(0, 3) :
-                                           $urandom_range(0, grows - 1)));
+        wr32(refs + 4 * (total + i), 32'($urandom_range(0, 99) < 4 ? grows + $urandom_range(0, 3
+             ) : $urandom_range(0, grows - 1)));
         wr32(facs + 4 * (total + i), $urandom);
       end
       total += counts[u];
@@ -569,12 +569,12 @@ module tb_fe;
     end
     // error responses on a few lines of the arrays
     for (int k = 0; k < (uniq + 15) / 16 + 1; k++) begin
-      if ($urandom_range(0, 99) < err_pct) bad_line[(rows >> 6) + k] = 1'b1;
-      if ($urandom_range(0, 99) < err_pct) bad_line[(offs >> 6) + k] = 1'b1;
+      if ($urandom_range(0, 99) < err_pct) bad_line[(rows>>6)+k] = 1'b1;
+      if ($urandom_range(0, 99) < err_pct) bad_line[(offs>>6)+k] = 1'b1;
     end
     for (int k = 0; k < (total + 15) / 16 + 1; k++) begin
-      if ($urandom_range(0, 99) < err_pct) bad_line[(refs >> 6) + k] = 1'b1;
-      if (factors && $urandom_range(0, 99) < err_pct) bad_line[(facs >> 6) + k] = 1'b1;
+      if ($urandom_range(0, 99) < err_pct) bad_line[(refs>>6)+k] = 1'b1;
+      if (factors && $urandom_range(0, 99) < err_pct) bad_line[(facs>>6)+k] = 1'b1;
     end
     write_bdesc(tlist + 64 * pos, tbl, factors, uniq, offs, refs, facs, rows, grad, grows, pitch,
                 state);
@@ -616,16 +616,16 @@ module tb_fe;
       if (bad_kind == 2) wr32(tlist + 64 * (tables.size() - 1) + 40, 32'h40);
       jobs[jn].aborted = 1'b1;
       jobs[jn].err.table_bad = 1'b1;
-      exp_job_log.push_back('{tag: jd.tag, sample: '0, table_id: TABLE_W'(tables[tables.size()-1]),
-                              cause: jobs[jn].err});
+      exp_job_log.push_back('{tag: jd.tag, sample : '0,
+                            table_id: TABLE_W'(tables[tables.size()-1]), cause: jobs[jn].err});
       return;
     end
     exp_upd.push_back('{job: jn, rec: job_upd(UPD_JOB, jd)});
     for (int p = 0; p < tables.size(); p++) begin
       int uniq;
       uniq = $urandom_range(0, 4) == 0 ? 0 : $urandom_range(1, uniq_max);
-      add_bwd_table(jn, jd, p, tlist, tables[p], uniq, max_refs, err_pct,
-                    p == 0 && $urandom_range(0, 1) == 1);
+      add_bwd_table(jn, jd, p, tlist, tables[p], uniq, max_refs, err_pct, p == 0 && $urandom_range(
+                    0, 1) == 1);
     end
     exp_upd.push_back('{job: jn, rec: job_upd(UPD_END, jd)});
   endtask
@@ -634,8 +634,16 @@ module tb_fe;
   // tables 200 and 201 off-chip for forward jobs
   task automatic make_map();
     int dims[8] = '{128, 64, 256, 16, 100, 32, 128, 8};
-    fmt_e fmts[8] = '{FMT_BF16, FMT_FP32, FMT_FP32, FMT_FP16, FMT_BF16, FMT_FP32, FMT_FP16,
-                      FMT_BF16};
+    fmt_e fmts[8] = '{
+        FMT_BF16,
+        FMT_FP32,
+        FMT_FP32,
+        FMT_FP16,
+        FMT_BF16,
+        FMT_FP32,
+        FMT_FP16,
+        FMT_BF16
+    };
     for (int c = 0; c < 2; c++) begin
       for (int t = 0; t < NUM_TABLES; t++) begin
         map_word[c][t] = '0;
@@ -655,7 +663,7 @@ module tb_fe;
         set_range(c, t, 6, 299, TIER_OFF, fmts[t], 64, 64'hF_FFFF_FFC0);
       end
       for (int t = 200; t < 202; t++) begin
-        map_meta[c][t].dim = DIM_W'(128);
+        map_meta[c][t].dim   = DIM_W'(128);
         map_meta[c][t].count = RANGE_CNT_W'(1);
         set_range(c, t, 0, 99, TIER_OFF, FMT_BF16, 4, 64'h80_0000);
       end
@@ -671,7 +679,7 @@ module tb_fe;
     int        jn;
     for (int c = 0; c < 2; c++) begin
       for (int t = 0; t < 26; t++) begin
-        map_meta[c][100+t].dim = DIM_W'(128);
+        map_meta[c][100+t].dim   = DIM_W'(128);
         map_meta[c][100+t].count = RANGE_CNT_W'(1);
         set_range(c, 100 + t, 0, 100000, TIER_OFF, FMT_BF16, 4, 64'h100_0000 + 64'h10_0000 * t);
       end
@@ -743,7 +751,7 @@ module tb_fe;
         if ((int'(araddr[11:0]) + 64 * (int'(arlen) + 1)) > 4096) fail("host read crosses 4 KB");
         if (arid > HOST_ID_W'(4)) fail($sformatf("host read ID %0d", arid));
         bursts[int'(arid)].push_back('{addr: longint'(araddr), beats: int'(arlen) + 1, sent: 0,
-                                       ready_at: cycle + latency + $urandom_range(0, latency / 4)});
+                                     ready_at: cycle + latency + $urandom_range(0, latency / 4)});
       end
       arready <= perf || $urandom_range(0, 99) < 80;
       if (rvalid && rready) begin
@@ -764,10 +772,10 @@ module tb_fe;
           if (bursts[id].size() != 0 && bursts[id][0].ready_at <= cycle) picks.push_back(id);
         end
         if (picks.size() != 0 && (perf || $urandom_range(0, 99) < 85)) begin
-          int           id;
-          longint       a;
-          logic [511:0] d;
-          id = picks[$urandom_range(0, picks.size() - 1)];
+          int             id;
+          longint         a;
+          logic   [511:0] d;
+          id = picks[$urandom_range(0, picks.size()-1)];
           a  = bursts[id][0].addr + 64 * bursts[id][0].sent;
           for (int k = 0; k < 16; k++) d[32*k+:32] = rd32(a + 4 * k);
           rvalid <= 1'b1;
@@ -829,8 +837,8 @@ module tb_fe;
       end
       if (fwd_row_job >= jobs.size()) fail("forward row with no forward job left");
       else if (!bwd_before_done(fwd_row_job))
-        fail($sformatf("forward row of job %0d before an earlier backward job completed",
-                       fwd_row_job));
+        fail($sformatf(
+             "forward row of job %0d before an earlier backward job completed", fwd_row_job));
       fwd_row_count++;
       return;
     end
@@ -847,13 +855,32 @@ module tb_fe;
     if (!earlier_done(q[0].job))
       fail($sformatf("backward row of job %0d before every earlier job completed", q[0].job));
     if (got !== q[0].row)
-      fail($sformatf("%s row: kind %0d bag %0d ord %0d last %0d fmt %0d dim %0d w %0d/%h line %h lines %0d tpos %0d, expected kind %0d bag %0d ord %0d last %0d fmt %0d dim %0d w %0d/%h line %h lines %0d tpos %0d",
-                     tier, got.meta.kind, got.meta.bag, got.meta.ord, got.meta.last,
-                     got.meta.fmt, got.meta.dim, got.meta.weighted, got.meta.weight, got.line,
-                     got.lines, got.meta.tpos, q[0].row.meta.kind, q[0].row.meta.bag,
-                     q[0].row.meta.ord, q[0].row.meta.last, q[0].row.meta.fmt,
-                     q[0].row.meta.dim, q[0].row.meta.weighted, q[0].row.meta.weight,
-                     q[0].row.line, q[0].row.lines, q[0].row.meta.tpos));
+      fail($sformatf(
+           "%s row: kind %0d bag %0d ord %0d last %0d fmt %0d dim %0d w %0d/%h line %h lines %0d tpos %0d, expected kind %0d bag %0d ord %0d last %0d fmt %0d dim %0d w %0d/%h line %h lines %0d tpos %0d",
+           tier,
+           got.meta.kind,
+           got.meta.bag,
+           got.meta.ord,
+           got.meta.last,
+           got.meta.fmt,
+           got.meta.dim,
+           got.meta.weighted,
+           got.meta.weight,
+           got.line,
+           got.lines,
+           got.meta.tpos,
+           q[0].row.meta.kind,
+           q[0].row.meta.bag,
+           q[0].row.meta.ord,
+           q[0].row.meta.last,
+           q[0].row.meta.fmt,
+           q[0].row.meta.dim,
+           q[0].row.meta.weighted,
+           q[0].row.meta.weight,
+           q[0].row.line,
+           q[0].row.lines,
+           q[0].row.meta.tpos
+           ));
     if (on) void'(exp_on.pop_front());
     else void'(exp_off.pop_front());
   endtask
@@ -874,7 +901,7 @@ module tb_fe;
         if (!close_rec.bwd) begin
           while (fwd_close_job < jobs.size() && (jobs[fwd_close_job].bwd ||
                  jobs[fwd_close_job].closes_seen == jobs[fwd_close_job].closes))
-            fwd_close_job++;
+          fwd_close_job++;
           if (fwd_close_job >= jobs.size()) fail("forward close record with no job left");
           else begin
             if (close_rec.tag != jobs[fwd_close_job].desc.tag) fail("forward close record tag");
@@ -884,13 +911,23 @@ module tb_fe;
           fail("unexpected backward close record");
         end else begin
           if (close_rec !== exp_close[0].rec)
-            fail($sformatf("close: bag %0d sample %0d table %0d dim %0d rows %0d/%0d err %h, expected bag %0d sample %0d table %0d dim %0d rows %0d/%0d err %h",
-                           close_rec.bag, close_rec.sample, close_rec.table_id, close_rec.dim,
-                           close_rec.rows_on, close_rec.rows_off, close_rec.err,
-                           exp_close[0].rec.bag, exp_close[0].rec.sample,
-                           exp_close[0].rec.table_id, exp_close[0].rec.dim,
-                           exp_close[0].rec.rows_on, exp_close[0].rec.rows_off,
-                           exp_close[0].rec.err));
+            fail($sformatf(
+                 "close: bag %0d sample %0d table %0d dim %0d rows %0d/%0d err %h, expected bag %0d sample %0d table %0d dim %0d rows %0d/%0d err %h",
+                 close_rec.bag,
+                 close_rec.sample,
+                 close_rec.table_id,
+                 close_rec.dim,
+                 close_rec.rows_on,
+                 close_rec.rows_off,
+                 close_rec.err,
+                 exp_close[0].rec.bag,
+                 exp_close[0].rec.sample,
+                 exp_close[0].rec.table_id,
+                 exp_close[0].rec.dim,
+                 exp_close[0].rec.rows_on,
+                 exp_close[0].rec.rows_off,
+                 exp_close[0].rec.err
+                 ));
           jobs[exp_close[0].job].closes_seen++;
           void'(exp_close.pop_front());
         end
@@ -900,13 +937,29 @@ module tb_fe;
           fail("unexpected update record");
         end else begin
           if (upd !== exp_upd[0].rec)
-            fail($sformatf("update: kind %0d bag %0d table %0d uniq %0d tier %0d fmt %0d line %h lines %0d state %h/%0d, expected kind %0d bag %0d table %0d uniq %0d tier %0d fmt %0d line %h lines %0d state %h/%0d",
-                           upd.kind, upd.bag, upd.table_id, upd.uniq, upd.tier, upd.fmt,
-                           upd.line, upd.lines, upd.state_line, upd.state_word,
-                           exp_upd[0].rec.kind, exp_upd[0].rec.bag, exp_upd[0].rec.table_id,
-                           exp_upd[0].rec.uniq, exp_upd[0].rec.tier, exp_upd[0].rec.fmt,
-                           exp_upd[0].rec.line, exp_upd[0].rec.lines,
-                           exp_upd[0].rec.state_line, exp_upd[0].rec.state_word));
+            fail($sformatf(
+                 "update: kind %0d bag %0d table %0d uniq %0d tier %0d fmt %0d line %h lines %0d state %h/%0d, expected kind %0d bag %0d table %0d uniq %0d tier %0d fmt %0d line %h lines %0d state %h/%0d",
+                 upd.kind,
+                 upd.bag,
+                 upd.table_id,
+                 upd.uniq,
+                 upd.tier,
+                 upd.fmt,
+                 upd.line,
+                 upd.lines,
+                 upd.state_line,
+                 upd.state_word,
+                 exp_upd[0].rec.kind,
+                 exp_upd[0].rec.bag,
+                 exp_upd[0].rec.table_id,
+                 exp_upd[0].rec.uniq,
+                 exp_upd[0].rec.tier,
+                 exp_upd[0].rec.fmt,
+                 exp_upd[0].rec.line,
+                 exp_upd[0].rec.lines,
+                 exp_upd[0].rec.state_line,
+                 exp_upd[0].rec.state_word
+                 ));
           if (exp_upd[0].rec.kind == UPD_JOB && !earlier_done(exp_upd[0].job))
             fail("job record of a backward job before every earlier job completed");
           if (exp_upd[0].rec.kind == UPD_END) jobs[exp_upd[0].job].end_seen = 1'b1;
@@ -922,8 +975,14 @@ module tb_fe;
           if (jout.tag != j.desc.tag || jout.err != j.err ||
               jout.kind != (j.bwd && !j.aborted ? JOB_BWD : JOB_FWD) ||
               jout.vectors != VEC_CNT_W'(j.bwd || j.aborted ? 0 : 2 * j.desc.batch))
-            fail($sformatf("job record %0d: tag %0d kind %0d vectors %0d err %h", jout_count,
-                           jout.tag, jout.kind, jout.vectors, jout.err));
+            fail($sformatf(
+                 "job record %0d: tag %0d kind %0d vectors %0d err %h",
+                 jout_count,
+                 jout.tag,
+                 jout.kind,
+                 jout.vectors,
+                 jout.err
+                 ));
           jobs[jout_count].jout_seen = 1'b1;
           jout_count++;
         end
@@ -936,14 +995,26 @@ module tb_fe;
             void'(exp_job_log.pop_front());
           end
         end else if (exp_skip_log.size() == 0) begin
-          fail($sformatf("unexpected log entry tag %0d u %0d table %0d cause %h", log_entry.tag,
-                         log_entry.sample, log_entry.table_id, log_entry.cause));
+          fail($sformatf(
+               "unexpected log entry tag %0d u %0d table %0d cause %h",
+               log_entry.tag,
+               log_entry.sample,
+               log_entry.table_id,
+               log_entry.cause
+               ));
         end else begin
           if (log_entry !== exp_skip_log[0])
-            fail($sformatf("skip entry tag %0d u %0d table %0d cause %h, expected tag %0d u %0d table %0d cause %h",
-                           log_entry.tag, log_entry.sample, log_entry.table_id, log_entry.cause,
-                           exp_skip_log[0].tag, exp_skip_log[0].sample, exp_skip_log[0].table_id,
-                           exp_skip_log[0].cause));
+            fail($sformatf(
+                 "skip entry tag %0d u %0d table %0d cause %h, expected tag %0d u %0d table %0d cause %h",
+                 log_entry.tag,
+                 log_entry.sample,
+                 log_entry.table_id,
+                 log_entry.cause,
+                 exp_skip_log[0].tag,
+                 exp_skip_log[0].sample,
+                 exp_skip_log[0].table_id,
+                 exp_skip_log[0].cause
+                 ));
           void'(exp_skip_log.pop_front());
         end
         if (skip != !(log_entry.cause.table_bad || log_entry.cause.tlist_resp))
@@ -1033,8 +1104,8 @@ module tb_fe;
 
     while (done_count < jobs.size() && cycle < WATCHDOG) @(posedge clk);
     repeat (60) @(posedge clk);
-    if (cycle >= WATCHDOG) fail($sformatf("watchdog: %0d of %0d jobs done", done_count,
-                                          jobs.size()));
+    if (cycle >= WATCHDOG)
+      fail($sformatf("watchdog: %0d of %0d jobs done", done_count, jobs.size()));
     if (exp_off.size() != 0) fail($sformatf("%0d off-chip rows missing", exp_off.size()));
     if (exp_on.size() != 0) fail($sformatf("%0d on-chip rows missing", exp_on.size()));
     if (exp_close.size() != 0) fail($sformatf("%0d close records missing", exp_close.size()));
@@ -1045,9 +1116,10 @@ module tb_fe;
     if (!idle) fail("front end not idle at the end");
     $display("fe cover: passed over %0d, targets on %0d off %0d, with factors %0d, chunked %0d",
              cover_passed, cover_on, cover_off, cover_factors, cover_chunked);
-    $display("fe cover: skips csr %0d bag_bad %0d order %0d addr %0d int8 %0d stride %0d; bags csr %0d ref_bad %0d",
-             cover_cause[4], cover_cause[3], cover_cause[9], cover_cause[2], cover_cause[10],
-             cover_cause[11], cover_bag_err[4], cover_bag_err[8]);
+    $display(
+        "fe cover: skips csr %0d bag_bad %0d order %0d addr %0d int8 %0d stride %0d; bags csr %0d ref_bad %0d",
+        cover_cause[4], cover_cause[3], cover_cause[9], cover_cause[2], cover_cause[10],
+        cover_cause[11], cover_bag_err[4], cover_bag_err[8]);
     if (perf) begin
       real span;
       span = real'(last_bwd_row - first_bwd_row + 1);
