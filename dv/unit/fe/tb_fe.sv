@@ -1050,7 +1050,9 @@ module tb_fe;
         j = jobs[done_count];
         complete = j.aborted || (j.closes_seen == j.closes && (!j.bwd || j.end_seen));
         if (complete) begin
-          if (done_wait == 0) done_wait = $urandom_range(2, 30);
+          // a backward job completes after its optimizer updates and writes
+          if (done_wait == 0) done_wait = j.bwd && !j.aborted ? $urandom_range(60, 300) :
+              $urandom_range(2, 30);
           else if (done_wait == 1) begin
             done_wait = 0;
             job_done <= 1'b1;
