@@ -2,7 +2,7 @@ module msm_fe_bwd_disp
   import msm_pkg::*;
   import msm_fe_pkg::*;
 #(
-    parameter int OFF_DEPTH   = 4,
+    parameter int OFF_DEPTH   = 8,
     parameter int ON_DEPTH    = 2,
     parameter int CLOSE_DEPTH = 4
 ) (
@@ -57,12 +57,12 @@ module msm_fe_bwd_disp
 );
 
   localparam int SEQ_W = 16;
+  localparam int OFF_PTR_W = $clog2(OFF_DEPTH);
+  localparam int OFF_CNT_W = OFF_PTR_W + 1;
 
-  typedef enum logic [1:0] {
+  typedef enum logic {
     PH_REC,
-    PH_STATE,
-    PH_GRAD,
-    PH_FLUSH
+    PH_GRAD
   } phase_e;
 
   typedef struct packed {
@@ -82,7 +82,6 @@ module msm_fe_bwd_disp
   logic       [          ROW_CNT_W-1:0] rem_r;
   logic       [          ROW_CNT_W-1:0] ord_r;
   err_t                                 err_r;
-  logic       [        LINE_ADDR_W-1:0] state_line_r;
   logic                                 held_valid_r;
   row_t                                 held_r;
   logic                                 elem_idx_r;
@@ -112,10 +111,18 @@ module msm_fe_bwd_disp
   row_t                                 grad_row;
   row_t                                 target_row;
   row_t                                 state_row;
-  logic                                 off_push;
-  row_t                                 off_push_row;
+  logic       [                    1:0] off_push_n;
+  row_t                                 off_push_row     [        2];
+  row_t                                 off_q_r          [OFF_DEPTH];
+  logic       [          OFF_PTR_W-1:0] off_wr_r;
+  logic       [          OFF_PTR_W-1:0] off_rd_r;
+  logic       [          OFF_CNT_W-1:0] off_cnt_r;
+  logic       [          OFF_CNT_W-1:0] off_cnt_push;
+  logic                                 off_pop;
+  logic                                 off_room;
+  row_t                                 last_row;
+  err_t                                 elem_cause;
   logic                                 on_push;
-  logic                                 off_push_ready;
   logic                                 on_push_ready;
   logic                                 close_push;
   logic                                 close_push_ready;
@@ -124,10 +131,8 @@ module msm_fe_bwd_disp
   close_ent_t                           close_head;
   logic       [              SEQ_W-1:0] off_gap;
   logic       [              SEQ_W-1:0] on_gap;
-  logic                                 flush_ok;
   // fill levels are not needed, the ready outputs are used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [  $clog2(OFF_DEPTH+3):0] off_count;
   logic       [   $clog2(ON_DEPTH+3):0] on_count;
   logic       [$clog2(CLOSE_DEPTH+3):0] close_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -141,7 +146,7 @@ module msm_fe_bwd_disp
   // in the cycle its target enters the tier queue, so the optimizer always holds the
   // record of a target that reaches it.
   assign job_go = count_reached(i_done_cnt, rec_job.need);
-  assign target_room = rec_bag.tier == TIER_ON ? on_push_ready : off_push_ready;
+  assign target_room = off_room && (rec_bag.tier == TIER_OFF || on_push_ready);
   assign bag_go = i_slot_avail && target_room;
 
   always_comb begin
@@ -215,11 +220,11 @@ module msm_fe_bwd_disp
     state_row              = '0;
     state_row.meta.kind    = ROW_STATE;
     state_row.meta.tpos    = tab_r.pos;
-    state_row.meta.bag     = bag_r;
+    state_row.meta.bag     = i_slot_seq;
     state_row.meta.fmt     = FMT_FP32;
     state_row.meta.dim     = DIM_W'(PART_LANES);
     state_row.meta.weight  = FP32_ONE;
-    state_row.line         = state_line_r;
+    state_row.line         = rec_bag.state_line;
     state_row.lines        = ROW_LINES_W'(1);
 
     grad_row               = '0;
@@ -236,36 +241,56 @@ module msm_fe_bwd_disp
   end
 
   // references one a cycle; a bad one is left out and marks the bag
-  assign elem_ref    = i_ref_data[elem_idx_r];
+  assign elem_ref = i_ref_data[elem_idx_r];
   assign elem_factor = i_fac_data[elem_idx_r];
-  assign elem_err    = i_ref_err[elem_idx_r] || (tab_r.factors && i_fac_err[elem_idx_r]);
-  assign elem_bad    = !elem_err && elem_ref >= tab_r.grad_rows;
-  assign elem_ok     = i_ref_valid && (!tab_r.factors || i_fac_valid) && off_push_ready;
-  assign elem_take   = phase_r == PH_GRAD && elem_ok;
-  assign elem_grad   = elem_take && !elem_err && !elem_bad;
-  assign elem_last   = rem_r == ROW_CNT_W'(1);
+  assign elem_err = i_ref_err[elem_idx_r] || (tab_r.factors && i_fac_err[elem_idx_r]);
+  assign elem_bad = !elem_err && elem_ref >= tab_r.grad_rows;
+  assign elem_last = rem_r == ROW_CNT_W'(1);
+  assign elem_ok     = i_ref_valid && (!tab_r.factors || i_fac_valid) && off_room &&
+      (!elem_last || close_push_ready);
+  assign elem_take = phase_r == PH_GRAD && elem_ok;
+  assign elem_grad = elem_take && !elem_err && !elem_bad;
   assign o_ref_ready = elem_take && (!i_ref_two || elem_idx_r);
   assign o_fac_ready = o_ref_ready && tab_r.factors;
 
-  // the newest gradient row is held until the next one or the bag end sets its last flag
-  assign flush_ok    = phase_r == PH_FLUSH && close_push_ready && (!held_valid_r || off_push_ready);
-
   always_comb begin
-    off_push     = 1'b0;
-    off_push_row = held_r;
-    on_push      = 1'b0;
+    elem_cause          = err_r;
+    elem_cause.csr_resp = err_r.csr_resp || elem_err;
+    elem_cause.ref_bad  = err_r.ref_bad || elem_bad;
+  end
+
+  // The newest gradient row is held until the next one or the bag end sets its last
+  // flag. The off-chip queue takes two rows a cycle, so a target and its state line
+  // go in together, and so do the held row and the bag's last row.
+  always_comb begin
+    last_row           = grad_row;
+    last_row.meta.last = 1'b1;
+    off_push_n         = '0;
+    off_push_row[0]    = held_r;
+    off_push_row[1]    = last_row;
+    on_push            = 1'b0;
     if (upd_fire && i_rec.kind == BR_BAG) begin
-      off_push     = rec_bag.tier == TIER_OFF;
-      on_push      = rec_bag.tier == TIER_ON;
-      off_push_row = target_row;
-    end else if (phase_r == PH_STATE) begin
-      off_push     = off_push_ready;
-      off_push_row = state_row;
-    end else if (elem_grad && held_valid_r) begin
-      off_push = 1'b1;
-    end else if (flush_ok && held_valid_r) begin
-      off_push               = 1'b1;
-      off_push_row.meta.last = 1'b1;
+      if (rec_bag.tier == TIER_ON) begin
+        on_push         = 1'b1;
+        off_push_n      = 2'(job_r.optim == OPT_ADAGRAD);
+        off_push_row[0] = state_row;
+      end else begin
+        off_push_n      = job_r.optim == OPT_ADAGRAD ? 2'd2 : 2'd1;
+        off_push_row[0] = target_row;
+        off_push_row[1] = state_row;
+      end
+    end else if (elem_take) begin
+      if (elem_last && !elem_grad) begin
+        off_push_n                = 2'(held_valid_r);
+        off_push_row[0].meta.last = 1'b1;
+      end else if (elem_last) begin
+        off_push_n = held_valid_r ? 2'd2 : 2'd1;
+        if (!held_valid_r) begin
+          off_push_row[0] = last_row;
+        end
+      end else if (elem_grad) begin
+        off_push_n = 2'(held_valid_r);
+      end
     end
   end
 
@@ -281,41 +306,23 @@ module msm_fe_bwd_disp
       on_pop_r     <= '0;
     end else begin
       log_valid_r <= o_rec_ready && i_rec.kind == BR_SKIP;
-      off_push_r  <= off_push_r + SEQ_W'(off_push);
+      off_push_r  <= off_push_r + SEQ_W'(off_push_n);
       on_push_r   <= on_push_r + SEQ_W'(on_push);
-      off_pop_r   <= off_pop_r + SEQ_W'(o_off_valid && i_off_ready);
+      off_pop_r   <= off_pop_r + SEQ_W'(off_pop);
       on_pop_r    <= on_pop_r + SEQ_W'(o_on_valid && i_on_ready);
       if (elem_take) begin
         elem_idx_r <= i_ref_two && !elem_idx_r;
       end
-      if (elem_grad) begin
-        held_valid_r <= 1'b1;
-      end else if (flush_ok) begin
+      if (elem_take && elem_last) begin
         held_valid_r <= 1'b0;
+      end else if (elem_grad) begin
+        held_valid_r <= 1'b1;
       end
-      unique case (phase_r)
-        PH_REC: begin
-          if (upd_fire && i_rec.kind == BR_BAG) begin
-            phase_r <= job_r.optim == OPT_ADAGRAD ? PH_STATE : PH_GRAD;
-          end
-        end
-        PH_STATE: begin
-          if (off_push_ready) begin
-            phase_r <= PH_GRAD;
-          end
-        end
-        PH_GRAD: begin
-          if (elem_take && elem_last) begin
-            phase_r <= PH_FLUSH;
-          end
-        end
-        PH_FLUSH: begin
-          if (flush_ok) begin
-            phase_r <= PH_REC;
-          end
-        end
-        default: phase_r <= PH_REC;
-      endcase
+      if (upd_fire && i_rec.kind == BR_BAG) begin
+        phase_r <= PH_GRAD;
+      end else if (elem_take && elem_last) begin
+        phase_r <= PH_REC;
+      end
     end
   end
 
@@ -327,12 +334,11 @@ module msm_fe_bwd_disp
       tab_r <= rec_tab;
     end
     if (upd_fire && i_rec.kind == BR_BAG) begin
-      bag_r        <= i_slot_seq;
-      uniq_r       <= rec_bag.uniq;
-      rem_r        <= rec_bag.refs;
-      ord_r        <= '0;
-      err_r        <= '0;
-      state_line_r <= rec_bag.state_line;
+      bag_r  <= i_slot_seq;
+      uniq_r <= rec_bag.uniq;
+      rem_r  <= rec_bag.refs;
+      ord_r  <= '0;
+      err_r  <= '0;
     end else if (elem_take) begin
       rem_r <= rem_r - 1'b1;
       if (elem_err) begin
@@ -356,22 +362,39 @@ module msm_fe_bwd_disp
     end
   end
 
-  // tier queues
-  msm_fifo #(
-      .WIDTH($bits(row_t)),
-      .DEPTH(OFF_DEPTH)
-  ) u_off_queue (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(off_push),
-      .o_push_ready(off_push_ready),
-      .i_push_data (off_push_row),
-      .o_pop_valid (o_off_valid),
-      .i_pop_ready (i_off_ready),
-      .o_pop_data  (o_off_row),
-      .o_count     (off_count)
-  );
+  // off-chip queue, two pushes and one pop a cycle; the late ready only selects
+  // between counts formed without it
+  assign off_pop      = o_off_valid && i_off_ready;
+  assign off_room     = off_cnt_r <= OFF_CNT_W'(OFF_DEPTH - 2);
+  assign off_cnt_push = off_cnt_r + OFF_CNT_W'(off_push_n);
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      off_wr_r  <= '0;
+      off_rd_r  <= '0;
+      off_cnt_r <= '0;
+    end else begin
+      off_wr_r  <= off_wr_r + OFF_PTR_W'(off_push_n);
+      off_cnt_r <= off_pop ? off_cnt_push - 1'b1 : off_cnt_push;
+      if (off_pop) begin
+        off_rd_r <= off_rd_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (off_push_n != '0) begin
+      off_q_r[off_wr_r] <= off_push_row[0];
+    end
+    if (off_push_n == 2'd2) begin
+      off_q_r[off_wr_r+1'b1] <= off_push_row[1];
+    end
+  end
+
+  assign o_off_valid = off_cnt_r != '0;
+  assign o_off_row   = off_q_r[off_rd_r];
+
+  // on-chip targets
   msm_fifo #(
       .WIDTH($bits(row_t)),
       .DEPTH(ON_DEPTH)
@@ -397,14 +420,14 @@ module msm_fe_bwd_disp
     close_push_data.rec.dim      = tab_r.dim;
     close_push_data.rec.pool     = POOL_SUM;
     close_push_data.rec.ofmt     = OFMT_FP32;
-    close_push_data.rec.rows_off = ord_r;
+    close_push_data.rec.rows_off = ord_r + ROW_CNT_W'(elem_grad);
     close_push_data.rec.bwd      = 1'b1;
-    close_push_data.rec.err      = err_r;
-    close_push_data.target_off   = off_push_r + SEQ_W'(off_push);
+    close_push_data.rec.err      = elem_cause;
+    close_push_data.target_off   = off_push_r + SEQ_W'(off_push_n);
     close_push_data.target_on    = on_push_r;
   end
 
-  assign close_push = flush_ok;
+  assign close_push = elem_take && elem_last;
 
   msm_fifo #(
       .WIDTH($bits(close_ent_t)),
@@ -430,8 +453,7 @@ module msm_fe_bwd_disp
   assign o_log = log_r;
   assign o_skip = log_valid_r;
 
-  assign o_idle = phase_r == PH_REC && !held_valid_r && !o_off_valid && !o_on_valid &&
-      !close_valid && !log_valid_r;
+  assign o_idle = phase_r == PH_REC && !o_off_valid && !o_on_valid && !close_valid && !log_valid_r;
 
 `ifndef SYNTHESIS
   a_upd_stable :
@@ -449,8 +471,13 @@ module msm_fe_bwd_disp
   a_bag_refs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     upd_fire && i_rec.kind == BR_BAG |-> rec_bag.refs != '0);
-  a_off_push_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) off_push |-> off_push_ready);
+  a_off_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    off_cnt_r <= OFF_CNT_W'(OFF_DEPTH) && (off_push_n == '0 || off_room));
+  a_off_pow2 :
+  assert property (@(posedge i_clk) (OFF_DEPTH & (OFF_DEPTH - 1)) == 0 && OFF_DEPTH >= 4);
+  a_held_in_bag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_valid_r |-> phase_r == PH_GRAD);
   a_on_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) on_push |-> on_push_ready);
   a_close_rows :

@@ -4,7 +4,7 @@ module msm_fe_bwd_walk
 #(
     parameter int TIER_LINES = 32768,
     parameter int BEATS_W = 7,
-    parameter int REC_DEPTH = 64,
+    parameter int REC_DEPTH = 128,
     parameter int REF_DEPTH = 16
 ) (
     input logic i_clk,
@@ -65,7 +65,6 @@ module msm_fe_bwd_walk
   localparam int LOCATE_LAT = 7;
   localparam int INFLIGHT = LOCATE_LAT + 1;
   localparam int META_DEPTH = 4;
-  localparam int PEND_W = 2;
 
   typedef enum logic [2:0] {
     W_IDLE,
@@ -119,14 +118,12 @@ module msm_fe_bwd_walk
   logic      [        LOCATE_LAT-1:0] mpipe_valid_r;
   entry_e                             mpipe_kind_r    [LOCATE_LAT];
   tmeta_t                             tmeta_r;
-  logic      [            PEND_W-1:0] ref_pend_r;
-  logic      [            PEND_W-1:0] fac_pend_r;
 
   // output stage
   logic                               r_rec_valid_r;
   brec_t                              r_rec_r;
-  logic                               r_ref_valid_r;
-  logic                               r_fac_valid_r;
+  logic                               r_run_valid_r;
+  logic                               r_factors_r;
   logic                               r_end_r;
   logic      [       WORD_ADDR_W-1:0] r_ref_word_r;
   logic      [       WORD_ADDR_W-1:0] r_fac_word_r;
@@ -172,15 +169,10 @@ module msm_fe_bwd_walk
   logic                               meta_pop;
 
   logic                               rec_push_ready;
-  logic                               ref_push_ready;
-  logic                               fac_push_ready;
-  logic                               ref_end;
-  logic                               fac_end;
-  logic                               ref_idle;
-  logic                               fac_idle;
+  logic                               run_push_ready;
+  logic                               refs_idle;
   logic      [ $clog2(REC_DEPTH+3):0] rec_count;
-  logic      [ $clog2(REF_DEPTH+3):0] ref_count;
-  logic      [ $clog2(REF_DEPTH+3):0] fac_count;
+  logic      [ $clog2(REF_DEPTH+3):0] run_count;
   // the meta fill level is not needed, the ready output is used
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [$clog2(META_DEPTH+3):0] meta_count;
@@ -197,9 +189,7 @@ module msm_fe_bwd_walk
   // every entry in the lanes or the output stage has room reserved downstream
   assign room = 32'(rec_count) + 32'($countones(
       inflight_r
-  )) < REC_DEPTH && 32'(ref_count) + 32'($countones(
-      inflight_r
-  )) < REF_DEPTH && 32'(fac_count) + 32'($countones(
+  )) < REC_DEPTH && 32'(run_count) + 32'($countones(
       inflight_r
   )) < REF_DEPTH;
 
@@ -463,14 +453,11 @@ module msm_fe_bwd_walk
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       r_rec_valid_r <= 1'b0;
-      r_ref_valid_r <= 1'b0;
-      r_fac_valid_r <= 1'b0;
+      r_run_valid_r <= 1'b0;
     end else begin
       r_rec_valid_r <= loc_valid && (loc_side.kind != E_ROW || !out_zero);
-      r_ref_valid_r <= loc_valid && (loc_side.kind == E_END ||
+      r_run_valid_r <= loc_valid && (loc_side.kind == E_END ||
           (loc_side.kind == E_ROW && !out_zero && out_cause == '0));
-      r_fac_valid_r <= loc_valid && (loc_side.kind == E_END ||
-          (loc_side.kind == E_ROW && !out_zero && out_cause == '0 && tmeta_r.tab.factors));
     end
   end
 
@@ -479,6 +466,7 @@ module msm_fe_bwd_walk
       tmeta_r <= out_tmeta;
     end
     r_end_r      <= loc_side.kind == E_END;
+    r_factors_r  <= tmeta_r.tab.factors;
     r_count_r    <= REF_CNT_W'(loc_side.diff);
     r_ref_word_r <= tmeta_r.refs + WORD_ADDR_W'(loc_side.start);
     r_fac_word_r <= tmeta_r.factors_addr + WORD_ADDR_W'(loc_side.start);
@@ -522,81 +510,49 @@ module msm_fe_bwd_walk
       .o_count     (rec_count)
   );
 
-  // references and factors, chunked per bag; the job's end entry follows its last bag
-  msm_fe_chunk #(
+  // references and factors of the bags in one stream of runs; the job's end entry
+  // follows its last bag
+  msm_fe_refs #(
       .CHUNK  (REF_CHUNK),
-      .COUNT_W(REF_CNT_W),
       .BEATS_W(BEATS_W),
-      .DEPTH  (REF_DEPTH),
-      .ALIGN  (1'b0)
-  ) u_ref_chunk (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_arr_valid(r_ref_valid_r),
-      .o_arr_ready(ref_push_ready),
-      .i_arr_word (r_ref_word_r),
-      .i_arr_count(r_count_r),
-      .i_arr_end  (r_end_r),
-      .o_arr_count(ref_count),
-      .o_req_valid(o_ref_valid),
-      .i_req_ready(i_ref_ready),
-      .o_req_line (o_ref_line),
-      .o_req_beats(o_ref_beats),
-      .o_req_first(o_ref_first),
-      .o_req_len  (o_ref_len),
-      .o_req_word (o_ref_word),
-      .o_end      (ref_end),
-      .o_idle     (ref_idle)
+      .DEPTH  (REF_DEPTH)
+  ) u_refs (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_arr_valid  (r_run_valid_r),
+      .o_arr_ready  (run_push_ready),
+      .i_arr_ref    (r_ref_word_r),
+      .i_arr_fac    (r_fac_word_r),
+      .i_arr_count  (r_count_r),
+      .i_arr_factors(r_factors_r),
+      .i_arr_end    (r_end_r),
+      .o_arr_count  (run_count),
+      .o_ref_valid  (o_ref_valid),
+      .i_ref_ready  (i_ref_ready),
+      .o_ref_line   (o_ref_line),
+      .o_ref_beats  (o_ref_beats),
+      .o_ref_first  (o_ref_first),
+      .o_ref_len    (o_ref_len),
+      .o_ref_word   (o_ref_word),
+      .o_fac_valid  (o_fac_valid),
+      .i_fac_ready  (i_fac_ready),
+      .o_fac_line   (o_fac_line),
+      .o_fac_beats  (o_fac_beats),
+      .o_fac_first  (o_fac_first),
+      .o_fac_len    (o_fac_len),
+      .o_fac_word   (o_fac_word),
+      .o_end        (o_fetch_end),
+      .o_idle       (refs_idle)
   );
-
-  msm_fe_chunk #(
-      .CHUNK  (REF_CHUNK),
-      .COUNT_W(REF_CNT_W),
-      .BEATS_W(BEATS_W),
-      .DEPTH  (REF_DEPTH),
-      .ALIGN  (1'b0)
-  ) u_fac_chunk (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_arr_valid(r_fac_valid_r),
-      .o_arr_ready(fac_push_ready),
-      .i_arr_word (r_fac_word_r),
-      .i_arr_count(r_count_r),
-      .i_arr_end  (r_end_r),
-      .o_arr_count(fac_count),
-      .o_req_valid(o_fac_valid),
-      .i_req_ready(i_fac_ready),
-      .o_req_line (o_fac_line),
-      .o_req_beats(o_fac_beats),
-      .o_req_first(o_fac_first),
-      .o_req_len  (o_fac_len),
-      .o_req_word (o_fac_word),
-      .o_end      (fac_end),
-      .o_idle     (fac_idle)
-  );
-
-  // a job's fetches are all handed on once both streams have passed its end entry
-  assign o_fetch_end = (ref_pend_r != '0 || ref_end) && (fac_pend_r != '0 || fac_end);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ref_pend_r <= '0;
-      fac_pend_r <= '0;
-    end else begin
-      ref_pend_r <= ref_pend_r + PEND_W'(ref_end) - PEND_W'(o_fetch_end);
-      fac_pend_r <= fac_pend_r + PEND_W'(fac_end) - PEND_W'(o_fetch_end);
-    end
-  end
 
   assign o_idle = state_r == W_IDLE && inflight_r == '0 && !meta_valid && !r_rec_valid_r &&
-      !o_rec_valid && ref_idle && fac_idle && ref_pend_r == '0 && fac_pend_r == '0;
+      !o_rec_valid && refs_idle;
 
 `ifndef SYNTHESIS
   a_rec_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_rec_valid_r |-> rec_push_ready);
-  a_ref_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (r_ref_valid_r |-> ref_push_ready) and (r_fac_valid_r |-> fac_push_ready));
+  a_run_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_run_valid_r |-> run_push_ready);
   a_meta_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) meta_pop |-> meta_valid);
   a_rsp_expected :
@@ -611,12 +567,10 @@ module msm_fe_bwd_walk
     state_r != W_IDLE |-> i_tab_valid && i_tab.kind == BT_TABLE && i_tab.desc.uniq != '0);
   a_bag_refs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    r_ref_valid_r && !r_end_r |-> r_count_r != '0 && r_count_r <= REF_CNT_W'(MAX_REFS));
+    r_run_valid_r && !r_end_r |-> r_count_r != '0 && r_count_r <= REF_CNT_W'(MAX_REFS));
   a_lanes_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(row_valid && mpipe_valid_r[LOCATE_LAT-1]) && (!row_valid || row_side.kind == E_ROW));
-  a_pend_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ref_pend_r != '1 && fac_pend_r != '1);
 `endif
 
 endmodule

@@ -23,6 +23,7 @@ rtl/msm_fe_elem.sv
 rtl/msm_fe_classify.sv
 rtl/msm_fe_dispatch.sv
 rtl/msm_fe_chunk.sv
+rtl/msm_fe_refs.sv
 rtl/msm_fe_bwd_tables.sv
 rtl/msm_fe_bwd_walk.sv
 rtl/msm_fe_bwd_disp.sv

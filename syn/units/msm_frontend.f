@@ -13,6 +13,7 @@ rtl/msm_fe_fetch.sv
 rtl/msm_fe_job.sv
 rtl/msm_fe_offs.sv
 rtl/msm_fe_chunk.sv
+rtl/msm_fe_refs.sv
 rtl/msm_fe_bwd_tables.sv
 rtl/msm_fe_bwd_walk.sv
 rtl/msm_fe_bwd_disp.sv

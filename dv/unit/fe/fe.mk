@@ -21,4 +21,6 @@ fe-test: $(FE_BUILD)/Vtb_fe
 	  echo "fe seed $$seed"; \
 	  $(FE_BUILD)/Vtb_fe +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2; \
 	done; \
-	echo "fe perf"; $(FE_BUILD)/Vtb_fe +perf +seed=7 +verilator+seed+7 +verilator+rand+reset+2
+	echo "fe perf"; $(FE_BUILD)/Vtb_fe +perf +seed=7 +verilator+seed+7 +verilator+rand+reset+2; \
+	echo "fe perf, one reference a row"; $(FE_BUILD)/Vtb_fe +perf +kmax=1 +seed=8 +verilator+seed+8 \
+	  +verilator+rand+reset+2

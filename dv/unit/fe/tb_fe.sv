@@ -173,6 +173,7 @@ module tb_fe;
   int                       rows_seen;
   int                       pct_ready;
   int                       latency;
+  int                       slot_lat;
   bit                       perf;
   longint                   first_bwd_row;
   longint                   last_bwd_row;
@@ -672,7 +673,7 @@ module tb_fe;
 
   // performance job: 26 tables of 128-element BF16 rows off-chip, FP32 gradients, 1 to 8
   // references a row, all found by their checks
-  task automatic add_perf(int tag, int uniq);
+  task automatic add_perf(int tag, int uniq, int kmax);
     job_t      j;
     job_desc_t jd;
     longint    tlist;
@@ -713,7 +714,7 @@ module tb_fe;
       total = 0;
       for (int u = 0; u < uniq; u++) begin
         int k;
-        k = $urandom_range(1, 8);
+        k = $urandom_range(1, kmax);
         wr32(offs + 4 * u, 32'(total));
         wr32(rows + 4 * u, 32'(u * 37 + 5));
         for (int i = 0; i < k; i++) wr32(refs + 4 * (total + i), 32'($urandom_range(0, 2047)));
@@ -897,7 +898,7 @@ module tb_fe;
       if (off_valid && off_ready) check_row(off_row, 1'b0);
       if (on_valid && on_ready) check_row(on_row, 1'b1);
       if (close_valid && close_ready) begin
-        slot_at.push_back(cycle + (perf ? 450 : $urandom_range(1, 60)));
+        slot_at.push_back(cycle + (perf ? slot_lat : $urandom_range(1, 60)));
         if (!close_rec.bwd) begin
           while (fwd_close_job < jobs.size() && (jobs[fwd_close_job].bwd ||
                  jobs[fwd_close_job].closes_seen == jobs[fwd_close_job].closes))
@@ -1076,13 +1077,18 @@ module tb_fe;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     perf = $test$plusargs("perf");
     latency = perf ? 400 : 40;
+    slot_lat = 450;
+    void'($value$plusargs("slotlat=%d", slot_lat));
     pct_ready = 70;
     next_free = 64'h1000_0000;
     bag_seq = 0;
     make_map();
     tags = 1;
     if (perf) begin
-      add_perf(tags++, 40);
+      int kmax;
+      kmax = 8;
+      void'($value$plusargs("kmax=%d", kmax));
+      add_perf(tags++, 40, kmax);
     end else begin
       tlist_a = '{0, 1, 2};
       tlist_b = '{3, 4, 5, 6, 7, 0};
