@@ -1,4 +1,6 @@
-# front-end unit testbench: backward jobs among forward ones, and the backward dispatch rate
+# front-end unit testbench: backward jobs among forward ones, and the backward dispatch rate.
+# With one reference a row, 64 bag slots held for 450 cycles would bound the rate before
+# the front end does, so that run returns slots sooner.
 FE_DIR    := dv/unit/fe
 FE_BUILD  ?= $(BUILD)/fe-unit
 FE_SEEDS  ?= 1 2 3 4
@@ -22,5 +24,5 @@ fe-test: $(FE_BUILD)/Vtb_fe
 	  $(FE_BUILD)/Vtb_fe +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2; \
 	done; \
 	echo "fe perf"; $(FE_BUILD)/Vtb_fe +perf +seed=7 +verilator+seed+7 +verilator+rand+reset+2; \
-	echo "fe perf, one reference a row"; $(FE_BUILD)/Vtb_fe +perf +kmax=1 +seed=8 +verilator+seed+8 \
-	  +verilator+rand+reset+2
+	echo "fe perf, one reference a row, slots back after 150 cycles"; \
+	  $(FE_BUILD)/Vtb_fe +perf +kmax=1 +slotlat=150 +seed=8 +verilator+seed+8 +verilator+rand+reset+2
