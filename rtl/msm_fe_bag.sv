@@ -1,13 +1,13 @@
 module msm_fe_bag
   import msm_pkg::*;
-  import msm_fe_pkg::JOB_CNT_W;
 #(
     parameter int BEATS_W = 7,
     parameter int ROUND_W = BATCH_W - 3,
     parameter int WORD_ADDR_W = ADDR_W - 2,
     parameter int OUT_DEPTH = 8,
     parameter int BAG_DEPTH = BAG_SLOTS,
-    parameter int JOB_SEQ_W = 3
+    parameter int JOB_SEQ_W = 3,
+    parameter int JOB_CNT_W = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,

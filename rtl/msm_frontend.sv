@@ -441,7 +441,8 @@ module msm_frontend
       .BEATS_W    (BEATS_W),
       .ROUND_W    (ROUND_W),
       .WORD_ADDR_W(WORD_ADDR_W),
-      .JOB_SEQ_W  (JOB_SEQ_W)
+      .JOB_SEQ_W  (JOB_SEQ_W),
+      .JOB_CNT_W  (JOB_CNT_W)
   ) u_bag (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
