@@ -38,6 +38,11 @@ rtl/msm_merger_add.sv
 rtl/msm_merger_release.sv
 rtl/msm_merger.sv
 rtl/msm_output.sv
+rtl/msm_optim_stage.sv
+rtl/msm_optim_sumsq.sv
+rtl/msm_optim_update.sv
+rtl/msm_optim_write.sv
+rtl/msm_optim.sv
 rtl/msm_landing_span.sv
 rtl/msm_landing_issue.sv
 rtl/msm_landing_slots.sv
