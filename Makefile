@@ -61,7 +61,7 @@ lint-slang-full lint-slang-reduced:
 	slang -q --top $(TOP) -f $(RTL_F) -f $(MACROS_F) $(LINT_BUILD)
 
 TEST_TARGETS := regs-check fpu-test pool-check-selftest pnr-report-selftest test-landing onchip-test sched-test \
-	rde-test regs-test dv-model-test dv-test dv-test-reduced dv-pool-check test-sim
+	rde-test regs-test optim-test dv-model-test dv-test dv-test-reduced dv-pool-check test-sim
 
 test: $(TEST_TARGETS)
 
@@ -79,6 +79,7 @@ include dv/unit/onchip/onchip.mk
 include dv/unit/sched/sched.mk
 include dv/unit/rde/rde.mk
 include dv/unit/regs/regs.mk
+include dv/unit/optim/optim.mk
 include dv/tests/fpu/fpu.mk
 include dv/mutants/mutants.mk
 include dv/py/py.mk
