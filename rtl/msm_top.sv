@@ -216,19 +216,6 @@ module msm_top
   logic [TBL_PORTS-1:0] lbeat_ready;
   lbeat_t    lbeat [TBL_PORTS];
 
-  // write-back to the table ports; no unit drives it yet, so it is tied idle
-  logic      opt_wr_valid;
-  wbeat_t    opt_wr;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic      opt_wr_ready;
-  logic [TBL_PORTS-1:0] wr_done;
-  logic [TBL_PORTS-1:0] wr_err;
-  logic [WR_INFO_W-1:0] wr_info [TBL_PORTS];
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign opt_wr_valid = 1'b0;
-  assign opt_wr       = '0;
-
   // reducers and merger
   logic      off_rb_valid;
   logic      off_rb_ready;
@@ -261,16 +248,6 @@ module msm_top
   logic      bag_done;
   logic      fe_log_valid;
   errlog_t   fe_log;
-  logic      fe_skip;
-  // update records wait for the optimizer, which takes them
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic      fe_upd_valid;
-  upd_t      fe_upd;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic      fe_upd_ready;
-
-  // no optimizer in this build yet, so a backward job waits at its first record
-  assign fe_upd_ready = 1'b0;
   logic      mg_log_valid;
   errlog_t   mg_log;
   logic      out_log_valid;
@@ -280,15 +257,42 @@ module msm_top
   logic      landing_idle;
   logic      rde_idle;
   logic      onchip_idle;
-  // the optimizer's side of the tier write port, not yet instantiated
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic      tw_ready;
-  logic      tw_done;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic      on_red_idle;
   logic      off_red_idle;
   logic      merger_idle;
   logic      output_idle;
+  logic      optim_idle;
+
+  // training backward path
+  logic      upd_valid;
+  logic      upd_ready;
+  upd_t      upd;
+  logic      fe_skip;
+  logic      on_tb_valid;
+  logic      on_tb_ready;
+  tbeat_t    on_tb;
+  logic      off_tb_valid;
+  logic      off_tb_ready;
+  tbeat_t    off_tb;
+  logic      gb_valid;
+  logic      gb_ready;
+  gbeat_t    gb;
+  logic      wr_valid;
+  logic      wr_ready;
+  wbeat_t    wr;
+  logic [TBL_PORTS-1:0] wr_done;
+  logic [TBL_PORTS-1:0] wr_err;
+  logic [WR_INFO_W-1:0] wr_info [TBL_PORTS];
+  logic      tw_valid;
+  logic      tw_ready;
+  twrite_t   tw;
+  logic      tw_done;
+  logic      bwd_done_valid;
+  err_t      bwd_done_err;
+  logic      opt_log_valid;
+  errlog_t   opt_log;
+  logic      row_updated;
+  logic      opt_skip;
 
   msm_regs #(
     .LANDING_BYTES (LANDING_BYTES)
@@ -326,7 +330,7 @@ module msm_top
     .i_map_rsp_word  (map_rsp_word),
     .o_sreg_req      (sreg_req),
     .i_sreg_rsp      (sreg_rsp),
-    .i_units_idle    ({1'b1, fe_idle, sched_idle, landing_idle, rde_idle, onchip_idle,
+    .i_units_idle    ({optim_idle, fe_idle, sched_idle, landing_idle, rde_idle, onchip_idle,
                        on_red_idle, off_red_idle, merger_idle, output_idle})
   );
 
@@ -390,13 +394,13 @@ module msm_top
     .i_jout_ready       (jout_ready),
     .o_jout             (jout),
     .i_slot_free        (slot_free),
-    .o_upd_valid        (fe_upd_valid),
-    .i_upd_ready        (fe_upd_ready),
-    .o_upd              (fe_upd),
+    .o_upd_valid        (upd_valid),
+    .i_upd_ready        (upd_ready),
+    .o_upd              (upd),
     .i_job_done         (done_valid),
+    .o_skip             (fe_skip),
     .o_log_valid        (fe_log_valid),
     .o_log              (fe_log),
-    .o_skip             (fe_skip),
     .o_idle             (fe_idle)
   );
 
@@ -451,9 +455,6 @@ module msm_top
     .i_rd_valid     (rd_valid),
     .o_rd_ready     (rd_ready),
     .i_rd           (rd_req),
-    .i_wr_valid     (opt_wr_valid),
-    .o_wr_ready     (opt_wr_ready),
-    .i_wr           (opt_wr),
     .m_axi0_arid    (m_axi_tbl0_arid),
     .m_axi0_araddr  (m_axi_tbl0_araddr),
     .m_axi0_arlen   (m_axi_tbl0_arlen),
@@ -515,10 +516,13 @@ module msm_top
     .o_beat_valid   (lbeat_valid),
     .i_beat_ready   (lbeat_ready),
     .o_beat         (lbeat),
-    .o_id_ret       (rde_id_ret),
+    .i_wr_valid     (wr_valid),
+    .o_wr_ready     (wr_ready),
+    .i_wr           (wr),
     .o_wr_done      (wr_done),
     .o_wr_err       (wr_err),
     .o_wr_info      (wr_info),
+    .o_id_ret       (rde_id_ret),
     .o_latency      (rde_latency),
     .o_idle         (rde_idle)
   );
@@ -534,6 +538,10 @@ module msm_top
     .o_rb_valid        (on_rb_valid),
     .i_rb_ready        (on_rb_ready),
     .o_rb              (on_rb),
+    .i_tw_valid        (tw_valid),
+    .o_tw_ready        (tw_ready),
+    .i_tw              (tw),
+    .o_tw_done         (tw_done),
     .s_axi_awid        (s_axi_load_awid),
     .s_axi_awaddr      (s_axi_load_awaddr),
     .s_axi_awlen       (s_axi_load_awlen),
@@ -563,10 +571,6 @@ module msm_top
     .s_axi_rlast       (s_axi_load_rlast),
     .s_axi_rvalid      (s_axi_load_rvalid),
     .s_axi_rready      (s_axi_load_rready),
-    .i_tw_valid        (1'b0),
-    .o_tw_ready        (tw_ready),
-    .i_tw              ('0),
-    .o_tw_done         (tw_done),
     .o_ecc_corr        (ecc_corr),
     .o_ecc_uncorr      (ecc_uncorr),
     .o_ecc_addr        (ecc_addr),
@@ -582,6 +586,9 @@ module msm_top
     .o_pb_valid  (on_pb_valid),
     .i_pb_ready  (on_pb_ready),
     .o_pb        (on_pb),
+    .o_tb_valid  (on_tb_valid),
+    .i_tb_ready  (on_tb_ready),
+    .o_tb        (on_tb),
     .o_busy      (on_busy),
     .o_idle      (on_red_idle)
   );
@@ -595,6 +602,9 @@ module msm_top
     .o_pb_valid  (off_pb_valid),
     .i_pb_ready  (off_pb_ready),
     .o_pb        (off_pb),
+    .o_tb_valid  (off_tb_valid),
+    .i_tb_ready  (off_tb_ready),
+    .o_tb        (off_tb),
     .o_busy      (off_busy),
     .o_idle      (off_red_idle)
   );
@@ -614,6 +624,9 @@ module msm_top
     .o_vb_valid      (vb_valid),
     .i_vb_ready      (vb_ready),
     .o_vb            (vb),
+    .o_gb_valid      (gb_valid),
+    .i_gb_ready      (gb_ready),
+    .o_gb            (gb),
     .o_slot_free     (slot_free),
     .o_bag_done      (bag_done),
     .o_log_valid     (mg_log_valid),
@@ -630,6 +643,8 @@ module msm_top
     .i_vb_valid      (vb_valid),
     .o_vb_ready      (vb_ready),
     .i_vb            (vb),
+    .i_bwd_done_valid(bwd_done_valid),
+    .i_bwd_done_err  (bwd_done_err),
     .m_axis_tdata    (m_axis_out_tdata),
     .m_axis_tkeep    (m_axis_out_tkeep),
     .m_axis_tlast    (m_axis_out_tlast),
@@ -660,6 +675,42 @@ module msm_top
     .o_idle          (output_idle)
   );
 
+  msm_optim #(
+    .NUM_BANKS (NUM_BANKS)
+  ) u_optim (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_upd_valid      (upd_valid),
+    .o_upd_ready      (upd_ready),
+    .i_upd            (upd),
+    .i_on_tb_valid    (on_tb_valid),
+    .o_on_tb_ready    (on_tb_ready),
+    .i_on_tb          (on_tb),
+    .i_off_tb_valid   (off_tb_valid),
+    .o_off_tb_ready   (off_tb_ready),
+    .i_off_tb         (off_tb),
+    .i_gb_valid       (gb_valid),
+    .o_gb_ready       (gb_ready),
+    .i_gb             (gb),
+    .o_wr_valid       (wr_valid),
+    .i_wr_ready       (wr_ready),
+    .o_wr             (wr),
+    .i_wr_done        (wr_done),
+    .i_wr_err         (wr_err),
+    .i_wr_info        (wr_info),
+    .o_tw_valid       (tw_valid),
+    .i_tw_ready       (tw_ready),
+    .o_tw             (tw),
+    .i_tw_done        (tw_done),
+    .o_bwd_done_valid (bwd_done_valid),
+    .o_bwd_done_err   (bwd_done_err),
+    .o_log_valid      (opt_log_valid),
+    .o_log            (opt_log),
+    .o_row_updated    (row_updated),
+    .o_skip           (opt_skip),
+    .o_idle           (optim_idle)
+  );
+
   // counted event terms
   always_comb begin
     stat_term               = '0;
@@ -676,17 +727,19 @@ module msm_top
     stat_term.merge_hit     = merge_hit;
     stat_term.ecc_corr      = ecc_corr;
     stat_term.ecc_uncorr    = ecc_uncorr;
-    stat_term.fe_skip       = fe_skip;
     stat_term.tbl0_rvalid   = m_axi_tbl0_rvalid;
     stat_term.tbl0_rready   = m_axi_tbl0_rready;
     stat_term.tbl1_rvalid   = m_axi_tbl1_rvalid;
     stat_term.tbl1_rready   = m_axi_tbl1_rready;
+    stat_term.out_tvalid    = m_axis_out_tvalid;
+    stat_term.out_tready    = m_axis_out_tready;
+    stat_term.row_updated   = row_updated;
+    stat_term.fe_skip       = fe_skip;
+    stat_term.opt_skip      = opt_skip;
     stat_term.tbl0_awvalid  = m_axi_tbl0_awvalid;
     stat_term.tbl0_awready  = m_axi_tbl0_awready;
     stat_term.tbl1_awvalid  = m_axi_tbl1_awvalid;
     stat_term.tbl1_awready  = m_axi_tbl1_awready;
-    stat_term.out_tvalid    = m_axis_out_tvalid;
-    stat_term.out_tready    = m_axis_out_tready;
   end
 
   msm_status u_status (
@@ -702,8 +755,8 @@ module msm_top
     .i_mg_log       (mg_log),
     .i_out_log_valid(out_log_valid),
     .i_out_log      (out_log),
-    .i_opt_log_valid(1'b0),
-    .i_opt_log      ('0),
+    .i_opt_log_valid(opt_log_valid),
+    .i_opt_log      (opt_log),
     .i_job_irq      (done_irq),
     .i_land_lines   (land_lines),
     .o_irq          (o_irq)
