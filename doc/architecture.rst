@@ -440,9 +440,12 @@ as skipped. A row that passes becomes a bag. The dispatcher
 (``msm_fe_bwd_disp``) pushes the bag's update record to the optimizer, takes a
 bag slot, and sends the target, the state line and the gradient rows. The
 references and factors of a bag are fetched on the indices and weights
-streams in chunks of up to 1,024 (``msm_fe_chunk``), several bags ahead, so
-that 400 cycles of host latency stay hidden behind the bags in flight. A
-reference at or above ``G`` is not dispatched and marks the bag ``ref_bad``.
+streams in chunks of up to 1,024 (``msm_fe_chunk``). The walk runs up to 128
+records ahead of dispatch, and while a stream is behind, the reference runs
+of consecutive bags join into one fetch (``msm_fe_refs``), so that 400 cycles
+of host latency stay hidden and short bags do not cost a request each. A bag
+sends one row a cycle. A reference at or above ``G`` is not dispatched and
+marks the bag ``ref_bad``.
 
 Backward jobs are serialized at dispatch. The front end counts the jobs it has
 handed to the output stage and the completions it has seen (``i_job_done``),
