@@ -85,7 +85,9 @@ module msm_frontend
   localparam int STREAM_INDICES = int'(HOST_ID_INDICES);
   localparam int STREAM_WEIGHTS = int'(HOST_ID_WEIGHTS);
   localparam int STREAM_ROWS = int'(HOST_ID_ROWS);
-  localparam int OWN_W = 2;
+  // every backward job between its hand-over and its last fetch is a taken job
+  // of the ring, so the ring bounds the ownership counts
+  localparam int OWN_W = RING_PTR_W;
 
   typedef enum logic [1:0] {
     PL_CHK,
