@@ -9,9 +9,12 @@ testbench (``dv/tb``) is a C++ harness around the Verilator model of
 reference model on the same memories, and compares every pooled vector, its
 poison flag, the error log and the counters with the model. Its AXI memory
 models add random latency, reordering across IDs, backpressure and injected
-error responses. The hardest units also have testbenches of their own
-(``dv/unit``), and the FP32 lanes are checked against SoftFloat vectors
-(``dv/tests/fpu``).
+error responses. For a backward job the model also gives every row update
+and the write that carries it, the table memories take the block's write
+bursts, and each burst and the memory after the job are compared with the
+model. The hardest units also have testbenches of their own (``dv/unit``),
+and the FP32 lanes and the optimizer's step units are checked against
+SoftFloat vectors (``dv/tests/fpu``).
 
 Test plan
 =========
@@ -67,6 +70,354 @@ reference model. They run at both build sizes.
        ``history_tag_wrap`` keeps the table's entry over the gap and lets the
        returning row annotate no other row.
 
+Training backward path
+======================
+
+The backward path is checked by the reference model's own tests, by
+top-level tests that run backward jobs through the table ports' write
+channels, and by unit testbenches of the units that the path added or
+changed. Its proofs are described under Proofs.
+
+Reference model
+---------------
+
+``ReferenceModel::run_backward`` (``dv/model/msm_backward.cpp``) runs a
+backward job as the interface specification (Backward jobs) states it. It
+checks the table list, with the pitch and alignment of each gradient array,
+applies the row checks to every unique row and logs the rows that fail them,
+and sums the references of each remaining row into partial ``i mod 4``. For
+Adagrad it forms the sum of squares in the fixed lane and partial order. It
+then takes the scalar step, packs the new row into its format with round to
+nearest even, and lists the writes. An off-chip row is one burst with the
+row's strobes, a state word is one beat with a 4-byte strobe, and an on-chip
+row is a set of tier lines with their strobes. Subtraction, division and
+square root run on the host float unit, which rounds them correctly. FP16
+packing has its own routine, which the model tests compare with the
+compiler's ``_Float16`` conversion on a stride through the FP32 encodings
+where the compiler has that type.
+
+The off-chip lines that backward jobs write are kept in an overlay
+(``LineOverlay``) over the memory image that the testbench serves, so later
+jobs read the updated rows. A byte whose write failed becomes unknown, and a
+model read of it is reported as a test-construction fault.
+
+.. list-table:: Backward tests of ``msm_model_test``
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Checked
+   * - ``backward_arithmetic``
+     - square root, division and subtraction at zeros, infinities, NaNs and
+       subnormals, FP16 rounding of hand-worked values (overflow, ties,
+       subnormals), three cases where another order of the sum of squares
+       gives a different result, SGD and Adagrad steps worked by hand, a
+       negative state giving the canonical NaN in BF16 and FP16, and the
+       order of the gradient sum
+   * - ``backward_encoding``
+     - job and backward table descriptor fields at their bit positions, both
+       ways, and ``wr_resp`` in ``JOB_STATUS`` and in a log entry
+   * - ``backward_table_check``
+     - a pitch below the gradient's lines, not a power of two, 0 or above 16,
+       a misaligned array, ignored address bits, a table-list read error,
+       zero tables, and a job whose unique rows have no references
+   * - ``backward_sgd_writes``
+     - for FP16 rows on both tiers, the burst's address, port, strobes and
+       data, tier lines with a partial last line, and a forward job reading
+       the updated row through the overlay
+   * - ``backward_adagrad_state``
+     - for BF16 rows and gradients with factors, the state word's line,
+       strobe and value, and the row computed from the new state
+   * - ``backward_skip_causes``
+     - every skip cause with its log entry (row order, INT8 target, short
+       stride, a row past the tier, beyond the table or across a 4 KB page,
+       ``ref_bad``, a failed gradient read, CSR errors on references and
+       unique rows), and a failed write counted as updated and logged
+
+``make dv-model-test`` passed all 24 model tests on commit ``ea31766``.
+
+Write channels of the table memories
+------------------------------------
+
+Each table-port memory model takes write bursts with random ``awready`` and
+``wready``, accepts W beats ahead of their address, stores a complete burst
+under its strobes unless an injected write error is its response, and
+returns responses after a random latency and in random order across IDs, or
+after a fixed latency in the full-rate mode. The port checkers cover the
+write channels as they cover the read channels, and ``awvalid``, ``wvalid``
+and ``bready`` join the outputs that must be low in reset.
+
+Each burst is compared under its strobes with the model's write of the
+oldest job that has writes left to make. A backward job must not complete
+before its writes have been answered, and ``STATUS.idle`` must not rise with
+a write outstanding. After the jobs, the off-chip lines and tier lines
+written are compared with the model, and ``ROWS_UPDATED``, ``ROWS_SKIPPED``,
+``TBL0_WRITES`` and ``TBL1_WRITES`` are checked with the other counters. The
+testbench notes (Table-port writes) give the settings and the rules in full.
+
+Top-level tests
+---------------
+
+The tests of ``dv/tb/tb_tests_backward.cpp`` lay out the table list, unique
+rows, offsets, references, factors, gradient arrays and state arrays in the
+memories and run backward jobs alone or among forward jobs. Each test checks
+every write burst as above, the job statuses, the error log, the counters
+and ``STATUS.idle`` against the model, and then the off-chip lines written
+and the tier lines it placed. The last column gives what a test checks
+beyond that.
+
+.. list-table:: Top-level backward tests
+   :header-rows: 1
+   :widths: 24 42 34
+
+   * - Test
+     - Drives
+     - Checked
+   * - ``backward_formats``
+     - four backward jobs back to back (SGD and Adagrad, FP32 and BF16
+       gradients, with and without factors) over FP32, BF16 and FP16 rows on
+       both tiers, D of 100, 128 and 40, state arrays starting at random
+       words
+     - as above
+   * - ``backward_every_sample``
+     - one row referenced by all 2,048 samples of a batch on each tier, BF16
+       gradients with factors
+     - as above (row 26 of the design review)
+   * - ``backward_duplicate_refs``
+     - the same gradient row several times in a bag and in consecutive bags,
+       consecutive rows sharing state lines
+     - as above
+   * - ``backward_table_twice``
+     - a forward job listing table 5 twice (weighted sum and mean) and
+       table 9 once, its backward job with one gradient array per table, and
+       the forward job again
+     - the second forward job's vectors from the updated rows (row 28 of
+       the design review)
+   * - ``backward_last_beat_error``
+     - error responses on the last beat of the last reference of the last
+       row, and of a middle row's last reference
+     - both bags logged with ``row_resp`` and not written
+   * - ``backward_row_checks``
+     - unique rows equal, descending and after a row without references, an
+       INT8 target, a short stride, a row across a 4 KB page, a tier row
+       past the tier's end, a row beyond the table, decreasing offsets, and
+       references at and above ``G``
+     - each skip cause, and the tier's last lines unchanged
+   * - ``backward_read_errors``
+     - error responses on the unique-row, offsets, reference and factor
+       reads, on an off-chip target, a state line and a gradient row, and an
+       uncorrectable word in an on-chip target
+     - the causes of each failed bag, and no write for it
+   * - ``backward_write_errors``
+     - error responses on three row writes and one state write, then a second
+       job on other rows
+     - ``wr_resp`` in the job status, one log entry per failed burst, the
+       rows counted as updated, the second job unaffected
+   * - ``backward_forward_sequence``
+     - forward, backward, forward, backward and forward jobs on the same rows,
+       all queued at once
+     - each forward job reads the rows as the jobs before it left them
+   * - ``backward_map_swap``
+     - a table placed differently in the two map copies, with jobs alternating
+       copies around backward jobs
+     - each job reads and writes its own copy's storage
+   * - ``backward_staging``
+     - groups of 16 on-chip targets with one off-chip reference each, ahead
+       of an off-chip target, at 300 to 500 cycles of table latency
+     - as above (row 24 of the design review)
+   * - ``backward_adagrad_wide``
+     - 256-element FP32 rows on both tiers with Adagrad and factors, 16-line
+       rows and gradients
+     - as above (row 29 of the design review)
+   * - ``backward_one_beat_rows``
+     - one-line rows and gradients over 320 and 200 consecutive rows, with
+       every table and host port at full rate
+     - as above
+   * - ``backward_reset``
+     - a reset of the block and its peers while writes are outstanding, at
+       200 to 400 cycles of write-response latency
+     - idle after the reset, every off-chip byte outside the job's strobes
+       and every tier line the job does not write unchanged, and a rerun on
+       restored tables equal to the model (row 27 of the design review)
+   * - ``backward_stop``
+     - ``CTRL.stop`` after the first write of a backward job with a forward
+       job queued behind it
+     - the backward job completes, nothing is outstanding at
+       ``STATUS.halted``, and the forward job is either completed or not
+       taken until the stop is cleared
+   * - ``backward_pitches``
+     - gradient arrays at pitches 1, 2, 4, 8 and 16, each starting in the
+       last pitch of a 4 KB page, then five jobs with a bad pitch (3, 0, 24,
+       below the gradient's lines) or a misaligned array in the second
+       descriptor, then a good job
+     - the five jobs aborted with ``table_bad`` between good ones
+   * - ``random_backward_stream``
+     - ten forward and backward jobs over three shared tables of random D,
+       format (INT8 included) and tier, queued a few at a time, with random
+       latency, backpressure and response order on every port
+     - as above
+   * - ``random_backward_errors``
+     - as ``random_backward_stream``, with read errors on rows, state lines,
+       gradient rows and references, uncorrectable tier words, and write
+       errors in the last job only
+     - as above
+   * - ``perf_backward``
+     - 26 off-chip tables of 128-element BF16 rows, Adagrad, FP32 gradients,
+       64 unique rows a table with 1 to 8 references each, every port at a
+       fixed 400 cycles and full rate
+     - read-bus use of at least 0.85 on each table port over 20,000 cycles
+       from 3,000 cycles after the first row read, with the job still
+       running, and the off-chip lines afterwards. Write bursts per cycle and
+       the peak of write IDs outstanding are printed without a target.
+
+Write errors are placed only where no later job reads the row, because a
+failed write leaves the row undefined. ``make dv-test`` runs every backward
+test, the two random ones on further seeds, and ``perf_backward`` is one of
+the runs of ``make dv-perf``. No result of these tests on the integrated
+block is given in this document yet.
+
+Gradient check
+--------------
+
+The block's aggregated gradient ``g`` is not visible at its ports, so it is
+checked through the updated rows, which must equal the model's bit for bit.
+The model's own ``g`` is checked against float64 sums in the same way as the
+pooled vectors. With ``+graddump=FILE`` the testbench writes, for every
+updated unique row, its references, factors and raw gradient rows together
+with the model's ``g``. ``dv/py/grad_check.py`` checks each element against
+the float64 sum of its terms within ``(n - 1) * 2^-24`` of the sum of
+absolute values, which holds for any addition order. ``make dv-grad-check``
+runs the tests of ``DV_GRAD_TESTS`` (``backward_formats``,
+``backward_every_sample``, ``backward_duplicate_refs`` and
+``random_backward_stream``) with dumps and checks each one.
+
+``make grad-check-selftest`` runs the checker on records whose ``g`` is
+emulated with SoftFloat in the specification's order, on 60 records spoiled
+by leaving out a reference, ignoring a factor or moving an element past the
+bound, and on a truncated and an empty dump. It passed its four checks on
+commit ``ea31766``. Neither target is part of ``make test``.
+
+Unit tests
+----------
+
+.. list-table:: Unit tests of the backward path
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Target
+     - Drives
+     - Checked
+   * - ``fe-test``
+     - ten jobs, forward and backward mixed (SGD and Adagrad, FP32 and BF16
+       gradients, tables on both tiers with every target fault, row order
+       faults, decreasing offsets, error responses on array lines, a bad
+       gradient layout) on seeds 1 to 4, then two rate runs at 400 cycles of
+       host latency, one with one reference a row
+     - every row, close record, update record, job record and log entry
+       against expectations built from the memory and map contents, the
+       skip pulses and idle. In the rate runs the rows must leave in at most
+       0.85 of the cycles that the read bus needs for them.
+   * - ``reducer-test``
+     - forward and backward bags (target, state line, gradient rows) with
+       the staging refusing targets for long stretches and random
+       backpressure on partials, then back-to-back targets with the staging
+       open, seeds 1 to 3
+     - partials against a binary32 reference in the specification's order,
+       staged beats in the staging layout, no partial held back by a refused
+       staged beat (at least 20 long stalls), one target beat a cycle, idle
+   * - ``optim-test``
+     - update records, targets from both reducers, gradient beats with gaps,
+       backpressure on both write streams and write responses out of order
+       with errors, for SGD and Adagrad, FP32, BF16 and FP16 rows and D from
+       1 to 256, with runs for on-chip targets far ahead, an error storm,
+       responses held past 64 bursts a port, a reset with writes
+       outstanding, one-beat rows and 128-element Adagrad rows, seeds 1 to 3
+     - rows and state words bit-exact against an independent binary32
+       model, the burst rules, at most 64 writes outstanding a port, the log,
+       counts and job status, idle after each run and after the reset, and
+       at least 0.95 gradient beats a cycle in the last two runs
+   * - ``fpu-opt-test``
+     - a million square roots, a million quotients, a million FP32 values
+       packed to BF16 and FP16, and 200,000 optimizer steps, from SoftFloat
+       (``softfloatpy``) and ``ml_dtypes`` with NumPy as a second reference,
+       once streaming and once with stalls, gaps and two resets of the step
+     - every result bit-exact, and the step's latency and sideband
+   * - ``rde-test``
+     - write bursts through the whole read engine on both ports with AW and
+       W backpressure and out-of-order responses with errors, held
+       responses until port 0 has all 64 IDs out, then a rate run
+     - AW and W fields, data and strobes, no ID reused, each burst completed
+       once with its error flag and information, no burst taken with every
+       ID out, every ID used, and the rate run's beats one a cycle
+   * - ``onchip-test``
+     - optimizer writes of whole and partial lines, over damaged lines,
+       against pending scrubs, among row reads, load traffic and scrubs,
+       beside a full-rate row stream and beside load writes of the same line,
+       and a reset with writes in flight
+     - stored code words, one whole-line write a cycle, a partial line in
+       two accesses, no ECC event on written lines, optimizer writes never
+       waiting on row reads while the rows keep moving, and load and
+       optimizer writes of one line never mixed
+   * - ``regs-test``
+     - the status unit alone (``tb_status.sv``) with random terms from all
+       four log sources, and the register block with the optimizer's idle
+     - ``ROWS_UPDATED``, ``ROWS_SKIPPED``, ``TBL0_WRITES``, ``TBL1_WRITES``,
+       log order and overflow, causes in ``ERRLOG_HEAD1[12:0]`` and
+       ``JOB_STATUS[12:0]``, ``STATUS.idle``
+   * - ``sched-test``
+     - target, state and gradient rows of a backward job after a forward
+       job, then a forward job
+     - backward rows issue up to the line credits past the forward window,
+       leave the history and walk untouched, and the next forward job enters
+       the history again
+
+All of these are targets of ``make test``. Each passed on commit
+``ea31766``, run one after the other with ``DV_JOBS=2``, with the figures
+below.
+
+.. list-table:: Unit test figures on commit ``ea31766``
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Target
+     - Figures
+   * - ``fe-test``
+     - rate runs with rows dispatched in 0.38 and 0.80 of the read bus's
+       cycles (8,045 of 21,004, and 5,401 of 6,760 with one reference a row)
+   * - ``reducer-test``
+     - 113 to 128 long staging stalls checked a seed
+   * - ``optim-test``
+     - 1.000 gradient beats a cycle in both rate runs on every seed, and 64
+       writes outstanding on a port with responses held
+   * - ``fpu-opt-test``
+     - 1,000,080 square roots, 1,001,117 quotients, 1,000,055 values packed
+       to each of BF16 and FP16 and 200,000 steps, none failed in either run
+   * - ``rde-test``
+     - 1,400 write bursts a seed, 289 and 305 of them answered with errors,
+       50 held on an empty ID pool, and the rate run at one beat a cycle
+   * - ``onchip-test``
+     - 1,024 whole lines in 1,028 cycles, 64 partial lines in 134 cycles,
+       and 256 optimizer lines in 260 cycles beside 256 row beats in 268
+       cycles at 4 banks and 394 at 2
+   * - ``sched-test``
+     - every landing line in flight for backward rows (256 at 16 KB and
+       1,024 at 64 KB), past a forward window of 144 lines
+   * - ``regs-test``
+     - 241 to 343 cycles a seed with two skip terms, and the log overflowed
+       on every seed
+
+Planned
+-------
+
+The following are planned and not yet done:
+
+- a proof that the optimizer's staging pairs every bag with its gradient
+  (row 24 of the design review rests on simulation until then)
+- coverage with the optimizer (``msm_optim``) and the other new unit
+  testbenches, and a coverage run on the RTL of the backward path
+- a new mutant draw over the lines that the backward path added or changed
+- layout of the new and changed units
+
 Coverage
 ========
 
@@ -83,17 +434,18 @@ because it makes the instrumented top-level model several times larger.
    * - Testbench
      - Runs
    * - top level, reduced size
-     - every test of ``make dv-test`` except the four performance runs, on
-       seed 1 (the directed, cover, ECC, job-overlap and review tests), and
-       the eight random tests on seeds 2 to 4
+     - every test of ``make dv-test`` except the five performance runs, on
+       seed 1 (the directed, cover, ECC, job-overlap, review and backward
+       tests), and the ten random tests on seeds 2 to 4
    * - landing buffer
      - 16 KB and 64 KB, seeds 1 to 3
    * - on-chip tier
      - 4 and 2 banks, seed 1
    * - lookahead scheduler
      - 16 KB and 64 KB landing buffer, seeds 1 to 3
-   * - read engine port
-     - 64 KB landing buffer, seeds 1 and 2
+   * - read engine
+     - read port at the 64 KB landing buffer and the write channels of both
+       ports, seeds 1 and 2
    * - register block
      - register port alone, seeds 1 to 3
    * - FP32 lanes
@@ -114,6 +466,19 @@ pool of 128 cannot run dry at the reduced size, since the landing buffer has
 only 64 slots, so the read engine port has a unit testbench at the full
 landing size.
 
+The instrumented top-level build takes its RTL from ``rtl/msm_top.f`` and its
+C++ sources and flags from ``dv/tb/tests.mk``, so it includes the units of the
+backward path, the backward tests and the table ports' write channels as they
+stand. The run list is read from the built testbench, so every backward test
+but ``perf_backward`` runs in it. The on-chip tier, scheduler and read engine
+testbenches bring their backward cases along. The unit testbenches of the
+front end, reducer, optimizer and status unit, and the optimizer's step
+vectors (``fpu-opt-test``), are not built for coverage, so ``msm_optim``, its
+step units and the front end's backward walk are counted only as far as the
+top-level runs reach them. No coverage run has been made on this RTL. The
+backward tests are not among those of ``make dv-test-reduced``, so it is not
+known whether each of them fits the reduced tier.
+
 Every source line and decision arm under ``rtl/`` counts, folded over
 instances. A line is covered when a statement block on it ran. Verilator
 gives continuous assignments no line points, so the lines counted are those
@@ -133,7 +498,8 @@ Results
 -------
 
 The figures below are from ``make coverage COV_JOBS=2`` on the RTL of
-commit e293a90, 137 runs in all.
+commit e293a90, 137 runs in all, before the backward path was added. They
+say nothing of its units.
 
 .. list-table::
    :header-rows: 1
@@ -299,6 +665,30 @@ reached. The last column names the testbenches that reach it.
        a load write hit its line
      - top level, on-chip tier
 
+The backward path added six cover properties. No coverage run has included
+them yet, so it is not known which testbenches reach them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Cover property
+     - Reached when
+   * - ``msm_merger.c_backward``
+     - the last gradient beat of a clean backward bag leaves the merger
+   * - ``msm_onchip_turns.c_held``
+     - a write of a line waits because a read-modify-write of that line is
+       open
+   * - ``msm_onchip_update.c_rmw_lost``
+     - an optimizer read-modify-write drops strobed bytes of an
+       uncorrectable word
+   * - ``msm_rde_wr.c_id_pool_empty``
+     - the write-ID free list of a port is empty
+   * - ``msm_rde_wr.c_b_error``
+     - a write response with an error is passed on
+   * - ``msm_rde_wr.c_w_before_aw``
+     - a W beat is taken before the address of its burst
+
 A cover property that a planned test will reach can be listed in the
 exclusion file as ``cover:NAME`` with the test named in its reason. The report
 then shows it as waiting instead of failing.
@@ -327,6 +717,10 @@ checker bound into the unit testbench, so simulation checks them too.
    * - ``rde.pool``
      - k-induction, Bitwuzla
      - ID pool of one table port at eight IDs
+     - unbounded
+   * - ``rde.wpool``
+     - k-induction, Bitwuzla
+     - write-ID pool and W framing of one table port at four IDs
      - unbounded
    * - ``merger.slots``
      - k-induction, Bitwuzla
@@ -363,9 +757,10 @@ checker bound into the unit testbench, so simulation checks them too.
      - credits still held in quiet cycle 23 of the last drain phase, and in
        cycle 19 of a drain from reset (outside CI)
      - reachability
-   * - ``rde.cover``, ``merger.cover``, ``landing.cover``
+   * - ``rde.cover``, ``rde.wcover``, ``merger.cover``, ``landing.cover``
      - cover
-     - the wrappers reach full pools, full slots and waiters
+     - the wrappers reach full pools, full slots and waiters, every write ID
+       out, a response out of order and an ID reused at once
      - reachability
 
 Read engine ID pool
@@ -381,23 +776,47 @@ buffer. The free count always equals the pool size less the IDs handed out,
 an ID returns within four ready cycles of the landing buffer after its RLAST,
 and every beat carries its row's landing slot and line.
 
+Read engine write IDs
+---------------------
+
+``rde.wpool`` builds the write side of one table port (``msm_rde_wr``) with
+``IDS`` = 4. The optimizer sends bursts of 1 to 16 beats inside a 4 KB page,
+framed by first and last flags and held until taken. AW and W are ready at
+will, and the memory answers a burst only once its address and all its
+data are in, in any order across IDs, holding a response until it is taken.
+It is proved that an ID leaves the free list only while no burst holds it,
+that each allocation gets exactly one AW with the burst's length, that W
+beats follow allocation order with ``wlast`` on each burst's final beat, that
+every response puts its own ID back on the free list in the same cycle, that
+the free count equals the pool size less the IDs handed out, and that
+``bready`` stays high once out of reset. Helper invariants on the free list,
+the address and data skids and the beats still to come make the 1-induction
+hold. ``rde.wcover`` reaches all four IDs out with their addresses sent, a
+response for ID 3 while ID 0 is outstanding, and ID 0 handed out again in
+the cycle after its response. On commit ``ea31766``, ``make prove-rde``
+proved ``rde.wpool`` in 2 s and reached every cover of ``rde.wcover`` in 3 s.
+
 Bag merger
 ----------
 
 The proof builds the merger (``msm_merger``) with ``SLOTS`` = 4. The FP32
 adders and multipliers, the reciprocal table and the partial-sum RAM contents
 are cut, so only control is kept. Bags are admitted in order on free slot
-credits, close records come in bag order, and each path sends the beats of
-its bags with rows in order. It is proved that vectors leave in admission
-order, that a bag is read out only after its close record is in and every
-path with rows has delivered and written back its whole partial, that a path
-without rows delivers nothing, that each partial beat is written once and
+credits, close records come in bag order and mark each bag backward or forward
+at will, and each path sends the beats of its bags with rows in order. The
+vector and gradient ports are stalled at will. It is proved that bags leave in
+admission order, a backward bag on the gradient port and any other on the
+vector port, that a bag is read out only after its close record is in and
+every path with rows has delivered and written back its whole partial, that a
+path without rows delivers nothing, that each partial beat is written once and
 added at most once, that a reused slot holds no state of its previous bag,
 that a credit returns only after its bag was released and sent, and that
 either path's input is accepted within 12 cycles. The slots and order tasks
-rely on each other's proved invariants, and the acceptance bound relies on
-the read spacing proved by the slots task. The bound of 12 is proved but not
-shown to be tight.
+rely on each other's proved invariants, and the acceptance bound relies on the
+read spacing proved by the slots task. The bound of 12 is proved but not shown
+to be tight. With bags of either kind, ``make prove-merger`` proved the three
+tasks and reached every cover of ``merger.cover`` on commit ``ea31766``, in
+2 min 31 s at one job, of which ``merger.order`` took 1 min 50 s.
 
 Landing buffer and miss merge
 -----------------------------
@@ -558,6 +977,14 @@ readers. ``prove-rde``, ``prove-merger`` and ``prove-landing`` run one unit's
 proofs, and ``prove-rde-fault``, ``prove-merger-fault`` and
 ``prove-landing-fault`` plant the fault and show the failing trace of the
 bounded task.
+
+The write-ID pool has a planted fault that is not yet a row of the mutant
+table. ``make prove-rde-wr-fault`` makes a write response put back the ID at
+the head of the free list instead of its own (``free_id`` in place of
+``b_id`` in ``free_push_id``), so that ID is handed out twice while the other
+is lost. The bounded task ``rde.wbmc`` (24 cycles from reset, not part of
+``make prove``) must fail on it, and on commit ``ea31766`` it failed
+``f_return`` in step 8.
 
 The drain phases at the reduced pool have a fault of their own, which is not
 a row of the mutant table. ``make prove-landing-drain-fault`` plants it in a
