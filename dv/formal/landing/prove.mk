@@ -27,11 +27,16 @@ LANDING_FAULT_TREE  := $(abspath $(PROVE_BUILD))/fault/tree
 PROVE_LANDING_SOURCES := $(wildcard rtl/msm_landing*.sv) rtl/common/msm_fifo.sv rtl/common/msm_ram_sp.sv \
                          rtl/common/msm_ram_1r1w.sv $(wildcard $(PROVE_DIR)/landing/*)
 
-.PHONY: prove-landing prove-landing-drain prove-landing-fault prove-landing-drain-fault
+# Each task of prove-landing is a step of its own, so that a mutant row stops at the
+# first task that fails; make -jN runs the steps side by side.
+PROVE_LANDING_STEPS := $(addprefix prove-landing-,$(LANDING_TASKS))
 
-prove-landing: $(PROVE_LANDING_SOURCES)
-	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) prove \
-	  PROVE_TASKS="$(addprefix landing.,$(LANDING_TASKS))"
+.PHONY: prove-landing prove-landing-drain prove-landing-fault prove-landing-drain-fault $(PROVE_LANDING_STEPS)
+
+prove-landing: $(PROVE_LANDING_STEPS)
+
+$(PROVE_LANDING_STEPS): prove-landing-%: $(PROVE_LANDING_SOURCES)
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) prove PROVE_TASKS=landing.$*
 
 prove-landing-drain: $(PROVE_LANDING_SOURCES)
 	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) prove \

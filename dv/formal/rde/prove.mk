@@ -1,12 +1,18 @@
 # read engine id pool, one table port at eight ids
-PROVE_TASKS += rde.pool rde.cover
+RDE_TASKS := pool cover
+PROVE_TASKS += $(addprefix rde.,$(RDE_TASKS))
 PROVE_RDE_SOURCES := rtl/msm_rde_port.sv rtl/common/msm_fifo.sv rtl/common/msm_skid.sv \
                      rtl/common/msm_ram_1r1w.sv $(wildcard $(PROVE_DIR)/rde/*)
 
-.PHONY: prove-rde prove-rde-fault
+# one step per task, as for prove-landing
+PROVE_RDE_STEPS := $(addprefix prove-rde-,$(RDE_TASKS))
 
-prove-rde: $(PROVE_RDE_SOURCES)
-	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) prove PROVE_TASKS="rde.pool rde.cover"
+.PHONY: prove-rde prove-rde-fault $(PROVE_RDE_STEPS)
+
+prove-rde: $(PROVE_RDE_STEPS)
+
+$(PROVE_RDE_STEPS): prove-rde-%: $(PROVE_RDE_SOURCES)
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) prove PROVE_TASKS=rde.$*
 
 # planted fault: an id goes back to the free list on every beat, not only on the last;
 # the bounded run of the same properties gives the failing trace
