@@ -33,7 +33,8 @@ all: lint test
 # What continuous integration runs. The checks are independent, so they run
 # side by side with their output kept whole per target, and each runs its own
 # simulations and builds with JOBS jobs. The mutant runner reuses the build
-# folder of the tests, so it waits for them and then runs beside the proofs.
+# folder of the tests, and its rows of planted proof faults need the unit
+# proofs passed unmutated, so it waits for the tests and the proofs.
 # The proofs are named first because their slowest tasks set the length of the run.
 CI_JOBS ?= $(JOBS)
 
@@ -41,8 +42,9 @@ ci:
 	$(MAKE) --no-print-directory --output-sync=target -j$(CI_JOBS) prove lint elab test ci-mutants \
 	  DV_JOBS=$(JOBS)
 
-ci-mutants: test
-	$(MAKE) --no-print-directory mutants MUT_JOBS=$(JOBS) MUT_PASSED="$(TEST_TARGETS)"
+ci-mutants: test prove
+	$(MAKE) --no-print-directory mutants MUT_JOBS=$(JOBS) \
+	  MUT_PASSED="$(TEST_TARGETS) prove-rde prove-merger prove-landing"
 
 # each tool on each shipped build is a target of its own, so that they run side by side
 LINT_RUNS := verilator-full verilator-reduced slang-full slang-reduced

@@ -3,7 +3,8 @@
 
 draw  picks candidate lines with shuf on a fixed seed and writes the table
 dry   applies every row to its own copy of the tree and checks the old text
-run   applies every row that is in CI and runs its target (--record fills the result column)
+run   applies every row and runs its target, or its proof where it has one, and prints the
+      counts (--record fills the result column)
 eqy   proves the rows that have dv/mutants/eqy/<id>.eqy or <id>.sby equivalent to the design
 """
 
@@ -14,6 +15,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -344,7 +346,8 @@ def draw(args):
         if not found or left[(unit, kind)] == 0 or (rel, number) in taken:
             continue
         left[(unit, kind)] -= 1
-        rows.append({"id": f"m{sum(row['id'].startswith('m') for row in rows) + 1:02d}", "unit": unit, "file": rel, "line": number,
+        drawn = [int(row["id"][1:]) for row in rows if re.fullmatch(r"m\d+", row["id"])]
+        rows.append({"id": f"m{max(drawn, default=0) + 1:02d}", "unit": unit, "file": rel, "line": number,
                      "kind": kind, "operator": found[0], "target": target,
                      "ci": "yes" if in_ci else "no", "old": code, "new": found[1], "result": ""})
     if any(left.values()):
@@ -362,7 +365,8 @@ def draw(args):
         "# The shuffled list is walked in order. A line is skipped when its unit and kind are full or no",
         "# operator changes it, and otherwise takes the first operator that does, in this order:",
         "# " + "; ".join(name for name, _ in OPERATORS) + ".",
-        "# Rows with ci=no wait for their target. A row leaves only if it does not build or its line is gone.",
+        "# A row with ci=no is held out of CI and counts as open. A row leaves only if it does not build",
+        "# or its logic is gone; a row whose line moves keeps its fault on the line that now does that job.",
     ]
     if len(rows) > len(existing) and existing:
         header.append(f"# Rows from {rows[len(existing)]['id']} on were drawn with {how}")
@@ -429,7 +433,7 @@ def run_target(tree, target, timeout, log_path, build_jobs, first=""):
     step that killed the row last time first, each built just before it runs, and stops at
     the first failure. Returns the result, the log and the step or test that failed first.
     """
-    arguments = [f"DV_JOBS={build_jobs}"]
+    arguments = [f"DV_JOBS={build_jobs}", f"JOBS={build_jobs}"]
     if target in STOP_TARGETS.values() and first:
         arguments.append(f"SIM_FIRST={first}")
     make = ["make", "-C", str(tree)] + arguments
@@ -458,13 +462,16 @@ def run_target(tree, target, timeout, log_path, build_jobs, first=""):
 
 def run_mutant(row, copy, timeout, build_jobs):
     """Plant the row in copy and run its target; the copy goes once the run ends, the log stays."""
+    start = time.monotonic()
     try:
         try:
             plant(row, copy)
         except ValueError as error:
             return "line gone", str(error), ""
         target = STOP_TARGETS.get(row["target"], row["target"])
-        return run_target(copy, target, timeout, LOGS / f"{row['id']}.log", build_jobs, row.get("test", ""))
+        result, detail, killer = run_target(copy, target, timeout, LOGS / f"{row['id']}.log", build_jobs,
+                                            row.get("test", ""))
+        return result, f"{detail} ({time.monotonic() - start:.0f} s)", killer
     finally:
         shutil.rmtree(copy, ignore_errors=True)
 
@@ -494,6 +501,7 @@ def prove_equivalent(row, work, timeout):
         return "line gone", str(error)
     tool = config.suffix[1:]
     log_path = work.parent / f"{row['id']}.{tool}.log"
+    start = time.monotonic()
     with open(log_path, "w") as log:
         try:
             code = run_group([tool, "-f", "-d", "proof", str(config)], log, timeout, cwd=work)
@@ -504,7 +512,7 @@ def prove_equivalent(row, work, timeout):
     # a failed proof keeps its folder for the counterexample
     if passed:
         shutil.rmtree(work, ignore_errors=True)
-    return ("equivalent" if passed else "not proved"), str(log_path)
+    return ("equivalent" if passed else "not proved"), f"{log_path} ({time.monotonic() - start:.0f} s)"
 
 
 def prove(args):
@@ -547,37 +555,56 @@ def run(args):
                 waivers[ident] = reason.strip()
     if len(waivers) > MAX_WAIVERS:
         sys.exit(f"mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
-    chosen = [row for row in rows if row["ci"] == "yes" and (not args.only or row["id"] in args.only)]
+    # a row held out of CI is not run and counts as open
+    chosen = [row for row in rows if not args.only or row["id"] in args.only]
+    held = [row for row in chosen if row["ci"] != "yes"]
+    chosen = [row for row in chosen if row["ci"] == "yes"]
+    # An equivalent copy cannot fail a test, so a row with a proof runs the proof alone,
+    # and stays open unless the proof passes.
+    tested = [row for row in chosen if not proof_config(row)]
     # A target that fails unmutated would count every mutant as killed. It runs in the
     # tree itself, one at a time with every job, so it reuses what the tests built there,
     # unless the caller has just passed it in this tree.
-    for target in sorted({row["target"] for row in chosen} - set(args.passed)):
+    for target in sorted({row["target"] for row in tested} - set(args.passed)):
         result, detail, _ = run_target(ROOT, target, args.timeout, LOGS / f"base-{target}.log", args.jobs)
         if result != "survived":
             sys.exit(f"mutants: unmutated {target} does not pass ({result}, {detail})")
 
     # One job in each copy, so that the copies together keep to the jobs given. A waived
     # row survives and so runs every test, the longest of all rows: it starts first, with
-    # half the jobs, so that it does not run on alone once the others are done.
+    # half the jobs, so that it does not run on alone once the others are done. The
+    # proofs and the rows of proof targets come next, as they take minutes each.
     waived_jobs = max(1, args.jobs // 2)
-    order = sorted(range(len(chosen)), key=lambda index: chosen[index]["id"] not in waivers)
+
+    def rank(index):
+        row = chosen[index]
+        return (row["id"] not in waivers, not row["target"].startswith("prove"), not proof_config(row))
+
+    def one(index):
+        row = chosen[index]
+        if proof_config(row):
+            return prove_equivalent(row, BUILD / "eqy" / row["id"], args.timeout) + ("",)
+        jobs = waived_jobs if row["id"] in waivers else 1
+        return run_mutant(row, BUILD / row["id"], args.timeout, jobs)
+
+    order = sorted(range(len(chosen)), key=rank)
     with ThreadPoolExecutor(args.jobs) as pool:
-        ran = pool.map(lambda index: run_mutant(chosen[index], BUILD / chosen[index]["id"], args.timeout,
-                                                waived_jobs if chosen[index]["id"] in waivers else 1), order)
-        by_index = dict(zip(order, ran))
+        by_index = dict(zip(order, pool.map(one, order)))
     results = [by_index[index] for index in range(len(chosen))]
 
-    # a survivor with an equivalence proof counts once the proof passes
-    for index, (row, (result, detail, killer)) in enumerate(zip(chosen, results)):
-        if result == "survived" and proof_config(row):
-            results[index] = prove_equivalent(row, BUILD / "eqy" / row["id"], args.timeout) + ("",)
-    failed = []
+    counts = {"killed": 0, "equivalent": 0, "waived": 0, "open": len(held)}
+    failed = [f"{row['id']} (held out of CI)" for row in held]
     for row, (result, detail, killer) in zip(chosen, results):
         waived = result == "survived" and row["id"] in waivers
         row["result"] = "waived" if waived else result
         row["test"] = killer if result == "killed" else ""
-        if result not in ("killed", "equivalent") and not waived:
-            failed.append(row["id"])
+        if waived:
+            counts["waived"] += 1
+        elif result in ("killed", "equivalent"):
+            counts[result] += 1
+        else:
+            counts["open"] += 1
+            failed.append(f"{row['id']} ({result})")
         print(f"{row['id']} {row['target']} {result}{' (waived)' if waived else ''}"
               f"{' by ' + killer if killer else ''} {detail}")
     if args.record:
@@ -586,7 +613,12 @@ def run(args):
         for row in table:
             row["result"], row["test"] = found.get(row["id"], (row["result"], row.get("test", "")))
         write_table(header, table)
-    print(f"mutants: {len(chosen) - len(failed)} of {len(chosen)} killed or waived")
+    total = len(chosen) + len(held)
+    scope = "every row" if total == len(rows) else f"{total} of {len(rows)} rows"
+    print(f"mutants: {scope}: {counts['killed']} killed, {counts['equivalent']} proved equivalent, "
+          f"{counts['waived']} waived, {counts['open']} open, {total} in all")
+    if failed:
+        print(f"mutants: open: {' '.join(failed)}")
     return 1 if failed else 0
 
 

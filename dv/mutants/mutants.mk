@@ -8,7 +8,9 @@ MUT_JOBS      ?= 1
 # targets that have just passed unmutated in this tree, which the runner need not run again
 MUT_PASSED    ?=
 
-# fails on a survivor that is not waived, and on a mutant that did not build or timed out
+# Every row of the table runs its target, or its proof where dv/mutants/eqy has one, and the
+# counts close the output. Fails on an open row: a survivor neither waived nor proved, a build
+# error, a time-out, or a row held out of CI.
 mutants:
 	$(MUTANTS) run --timeout $(MUT_TIMEOUT) --jobs $(MUT_JOBS) $(if $(MUT_PASSED),--passed $(MUT_PASSED))
 
