@@ -586,22 +586,31 @@ from the statement lines of ``rtl/``, and each line takes the first operator
 of a fixed list that changes it. The first set (``m01`` to ``m30``) is drawn
 in proportion to each unit's lines. The second set (``m31`` to ``m60``, and
 ``m61`` for a row whose line left with a refactoring) gives fixed shares to
-the units the first set left thin. A row of the top-level tests runs them in
-the event-driven simulator, the test that killed it last time first, and
-stops at its first failing test, which the table records. A waived row
-survives and so runs every test. It starts before the other rows and runs
-its tests half the jobs at a time, so that it does not run on alone
-at the end. A survivor needs a killing test, an equivalence proof
-(``dv/mutants/eqy``, run by ``make mutants-eqy``) or a waiver with its reason
-(``dv/mutants/waivers.tsv``, two at most).
+the units the first set left thin. Rows ``m62`` to ``m64`` are restored rows,
+not draws, and ``p01`` to ``p04`` are the planted proof faults.
+
+``make mutants`` runs every row, in CI as well, and ends with the number of
+rows killed, proved equivalent, waived and open. A row of the top-level tests
+runs them in the event-driven simulator, the test that killed it last time
+first, and stops at its first failing test, which the table records. A row
+of a unit test runs the test's build sizes in turn, the size that killed it
+last time first, builds each size just before it runs, and stops at its
+first failure. A row of a proof target (``prove-rde``, ``prove-merger``,
+``prove-landing``) runs the unit's proof tasks in the same way. A row with a
+proof in ``dv/mutants/eqy`` runs that proof in place of its target, because
+an equivalent copy cannot fail a test. A waived row survives and so runs
+every test. It starts first, with half the jobs, so that it does not run on
+alone at the end, and the proofs and proof targets start next. A survivor
+needs a killing test, a proof, or a waiver with its reason
+(``dv/mutants/waivers.tsv``, two at most). ``make mutants-eqy`` runs the
+proofs alone.
 
 Before any row runs, each target must pass unmutated in the tree itself,
-which ``make ci`` takes from its own ``make test`` where that covers the
-target. A row of a unit test runs the test's build sizes in turn, the size that killed
-it last time first, builds each size just before it runs, and stops at its
-first failure. Each copy is deleted when its row ends, and its log is kept in
-``build/mut/logs``. A row that does not build, or whose build or run passes
-the time-out, fails the run and never counts as killed.
+which ``make ci`` takes from its own ``make test`` and ``make prove``. Each
+copy is deleted when its row ends, and its log is kept in
+``build/mut/logs``. A row is open when it survives without a waiver, does
+not build, passes the time-out, has a proof that does not pass, or is held
+out of CI (``ci`` set to ``no``), and an open row fails the run.
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -625,53 +634,128 @@ the time-out, fails the run and never counts as killed.
      - 2
      - 0
      -
+   * - ``m62`` to ``m64``
+     - 2
+     - 1
+     - 0
+     - 0
+     -
    * - ``p01`` to ``p04``
      - 4
      - 0
      - 0
      - 0
      -
+   * - All 65 rows
+     - 56
+     - 7
+     - 2
+     - 0
+     -
 
-``m22``, ``m36`` and ``m57`` left the table because their lines are gone. ``m04``,
-``m12``, ``m13``, ``m14``, ``m26`` and ``m58`` are proved equivalent by
-``make mutants-eqy`` and stay out of CI, because the proofs of ``m13`` and
-``m26`` take 13 and 26 minutes. The whole target took 30 minutes at two jobs
-on the final RTL, with every other core busy, and each time below is from
-that run:
+Restored rows
+-------------
+
+``m22``, ``m36`` and ``m57`` once left the table because refactorings moved
+their lines, although their logic stayed in the design. They are back as new
+rows, each with its original fault on the line that now does its job. No row
+was redrawn and no fault was rewritten.
+
+.. list-table:: Restored rows
+   :header-rows: 1
+   :widths: 10 10 32 32 16
+
+   * - Row
+     - Was
+     - Original fault
+     - Line it now sits on
+     - Result
+   * - ``m62``
+     - ``m22``
+     - ``rows = '0`` to ``rows = '1``, the fill of the Hsiao matrix before
+       its generator loop in ``msm_secded_enc.sv``
+     - ``columns = '0`` to ``columns = '1``, the same fill of the package's
+       column table in ``msm_pkg.sv``
+     - equivalent
+   * - ``m63``
+     - ``m36``
+     - ``found = 1'b1`` to ``found = 1'b0`` in the adder's leading-zero
+       count
+     - the same flag in ``rtl/common/msm_lead_zeros.sv``, which the adder,
+       the multiplier and the unpack share
+     - killed by ``fpu-test``
+   * - ``m64``
+     - ``m57``
+     - ``ready_r && !i_cmd_valid`` to ``ready_r || !i_cmd_valid``, the
+       placement map's lookup ready
+     - ``ready_r && !cmd_turn_r`` to ``ready_r || !cmd_turn_r``, the same
+       ready behind the registered command turn
+     - killed by ``registers``
+
+The draw leaves out ``msm_pkg.sv`` and ``rtl/common``, but the runner applies
+a row in any file.
+
+Equivalent rows
+---------------
+
+Seven rows are proved equivalent. The times are from one run of
+``make mutants-eqy`` at three jobs on the RTL and proof files of
+``ee58c1d``, which took 2 minutes 7 seconds. A black box in an eqy proof
+stands for a module that is the same source in both copies. Its inputs are
+compared like any other signal, and its outputs, equal for equal inputs, are
+matched. A planted change of one black-box input of the on-chip tier failed
+the ``m26`` proof.
 
 - ``m04`` changes the sign bit of a sequence compare in the front end's
   dispatch to the bit below it. The two differ only when a bag's rows lag by
   16,384 or more, and the result queue (8 bags) and the specification's
   bag length (1,024 rows) keep the gap between -8 and 8,206. The proof
   (``dv/mutants/eqy/m04.sby``, a SymbiYosys induction on the planted copy,
-  12 s) shows the planted compare equal to the design's in every reachable
+  7 s) shows the planted compare equal to the design's in every reachable
   state, under the bag framing and the bag length limit. It names the
-  dispatch's sequence width (16) and queue depth (8), and needs revising if
-  they change.
+  specification's bag length limit (``MAX_BAG_LEN``, 1,024 rows), the
+  dispatch's sequence width (16) and its queue depth (8), so it needs
+  revising if any of them changes.
 - ``m12`` changes the reset value of the register port's read data, seen only
-  while ``rvalid`` is low. Its proof (``m12.eqy``, 100 s) compares the
+  while ``rvalid`` is low. Its proof (``m12.eqy``, 86 s) compares the
   read data while ``rvalid`` is high.
+- ``m13`` sets the initial fill of the front end's walk record to ones.
+  Every field of the record is assigned after the fill, so the fill is dead.
+  Its proof (``m13.eqy``, 27 s) reads the FIFOs and RAMs below the unit as
+  black boxes and keeps every signal's bits in one partition, which leaves
+  87 partitions of the 5,432 that took 13 minutes before.
 - ``m14`` lets the landing buffer's bypass merge candidate, the slot
   allocated on the cycle before, take a row at eight waiters instead of
   stopping at seven. The allocation cleared the slot's waiter count, so the
   candidate's count is zero whenever it is used. The proof
   (``dv/mutants/eqy/m14.sby``, a SymbiYosys induction on the planted copy,
-  17 s) reads the issue stage and the slot table with every other input
+  11 s) reads the issue stage and the slot table with every other input
   free and shows the planted merge decision equal to the design's in every
   reachable state, at both build sizes.
 - ``m26`` sets the id, last and response fields of the on-chip tier's
   high row slot read tag to ones instead of zeros. Only the maintenance
   slot's tag carries those fields to the load port, so the high slot's
-  copies are read by nothing. Its proof (``m26.eqy``, 26 minutes)
-  leaves the tag itself unmatched, so that it is compared only through
-  what reads it, and keeps every signal's bits in one partition.
+  copies are read by nothing. Its proof (``m26.eqy``, 105 s) leaves the
+  tag itself unmatched, so that it is compared only through what reads it,
+  and keeps every signal's bits in one partition. It reads the row path,
+  load port, scrub, encoders, decoders, banks and FIFOs below the tier as
+  black boxes, which leaves 205 partitions of the 2,686 that took 26 minutes
+  before. The SAT solver gets 10 s a partition, and the three 16-way bank
+  read multiplexers that need longer go on to SymbiYosys with Bitwuzla.
 - ``m58`` narrows the cast of the read engine's latency probe count to
   ``LAT_W`` bits. The count has no bit above them, so both copies elaborate
-  to the same logic. Its proof (``m58.eqy``, 107 s) keeps every
+  to the same logic. Its proof (``m58.eqy``, 55 s) keeps every
   signal's bits in one partition.
+- ``m62`` fills the package's Hsiao column table with ones before the
+  generator loop, which then writes all 64 columns, so the table keeps its
+  value. Only the SECDED encoder and decoder read it, and the proof
+  (``m62.eqy``, 2 s) compares one of each under a wrapper.
+
+Waived rows
+-----------
 
 ``m51`` and ``m59`` are waived with the reasons in
-``dv/mutants/waivers.tsv`` and run in CI, where a waived survivor passes:
+``dv/mutants/waivers.tsv``, and a waived survivor passes the run:
 
 - ``m51`` starts the merger's path priority on the off-chip side, so at the
   first cycle after reset in which both reducers offer a partial, the
@@ -697,9 +781,15 @@ the same job in full-credit mode exceeds the bound. The latency is 64 cycles
 at full size and 16 at the reduced size, whose 64 landing slots would
 otherwise hold the one-line rows below the bound.
 
-The results of the rows marked for CI, and the tests that killed them, come
-from a ``make ci`` run on the current RTL. ``m51`` and ``m59`` were run
-through every top-level test, the performance runs included, and ``m59``
-again through ``sched_window``. Once waived, both were run again through
-the runner (``scripts/mutants.py run --only``) on ``088d937``: each
-survived all 94 top-level tests and counted as waived.
+Results
+-------
+
+The results and killing tests in the table are those of one run of every
+row (``scripts/mutants.py run --jobs 3 --record``, the command of
+``make mutants`` with the results written back) on ``ee58c1d``. It took
+42 minutes 41 seconds at three jobs on a machine shared with other work,
+13 minutes of which went into each waived row. The unmutated targets ``fpu-test``, ``onchip-test``,
+``test-sim-all`` and the three proof targets had passed on the same RTL
+just before and were not run again. ``m51`` and ``m59`` were also run
+through the performance runs, and ``m59`` through ``sched_window``, before
+they were waived.

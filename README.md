@@ -61,10 +61,10 @@ below ran on the final RTL, and its figures are in Measured results.
 
 | check | target | result | make target |
 | --- | --- | --- | --- |
-| lint, elaboration, unit and top-level tests, proofs, CI mutants | pass from a clean clone, aim 30 minutes on 8 cores | passed in 30 minutes 12 seconds, 52 of 52 CI mutants killed or waived | `make ci` (`.ci/run`) |
+| lint, elaboration, unit and top-level tests, proofs, every mutant row | pass from a clean clone, aim 30 minutes on 8 cores | passed in 30 minutes 12 seconds with the 52 mutant rows then in CI; not yet timed with the whole table (see Known issues) | `make ci` (`.ci/run`) |
 | performance at 400-cycle latency, seeds 1 to 3 | bus >= 85%, >= 0.9 rows per cycle, wait <= 10% | bus 95.1% at worst, 0.928 rows per cycle, wait 4.5% at worst | `make perf` |
 | line and branch coverage of `rtl/`, cover properties | 90%, all | 100.0% and 100.0%, 23 of 23 | `make coverage` |
-| proofs of the equivalent mutants | every row | 6 of 6 proved | `make mutants-eqy` |
+| proofs of the equivalent mutants | every row | 7 of 7 proved, in CI through `make mutants` | `make mutants-eqy` |
 | full-size synthesis at 450 MHz, slow corner | no negative slack | +67 ps by the layout estimate, 1.19 mm² | `make synth` |
 | unit-by-unit layout at the reduced size | routed, no violation, slack met at WC and BC, equal to the RTL | all 11 units, worst setup +37 ps (WC), worst hold +0.3 ps (BC) | `make pnr` |
 
@@ -103,18 +103,21 @@ make ci          # lint, elab, test, prove and mutants: the test command of CI
 
 `.ci/run` installs make, g++ and ccache if missing and the Python packages
 (numpy, ml-dtypes, softfloatpy) into `build/venv`, and runs `make ci`. Its
-checks run side by side, the mutants once the tests have passed and beside
-the proofs; each mutant copy is deleted when its row ends, and its log kept
-in `build/mut/logs`. The tests need
+checks run side by side, and the mutants start once the tests and the proofs
+have passed. `make mutants` runs every row of the mutant table, the proofs of
+the equivalent rows and the planted proof faults included, and ends with the
+counts of rows killed, proved equivalent, waived and open. Each mutant copy is
+deleted when its row ends, and its log kept in `build/mut/logs`. The tests need
 Verilator 5.052, slang and SymbiYosys; the tools of each step and their
 versions are listed in `tools/README.rst`. `make test` includes the top-level
 tests in the event-driven simulator as well as in Verilator.
 
 Outside CI, and run by their own targets: the performance runs on seeds 2
 and 3 (`make perf`; CI runs seed 1 inside `make test`), line and branch
-coverage (`make coverage`), the proofs of mutants m04, m12, m13, m14, m26 and m58 (`make mutants-eqy`), the
-planted proof faults p01 to p04 (`make prove-rde-fault`,
-`make prove-merger-fault`, `make prove-landing-fault`), the landing buffer's
+coverage (`make coverage`), the failing traces of the planted proof faults
+(`make prove-rde-fault`, `make prove-merger-fault`,
+`make prove-landing-fault`; the faults themselves run in CI as mutant rows p01
+to p04), the landing buffer's
 drain-bound tasks, whose induction does not finish
 (`make prove PROVE_TASKS="landing.step landing.drain"`), the drain bound at a
 reduced credit pool and its planted fault (`make prove-landing-drain`,
@@ -126,8 +129,10 @@ A clean `.ci/run` from a fresh clone of the final code, with an empty HOME
 and nothing else running, passed in 30 minutes 12 seconds on the 8-core
 machine with one job per core. The tests took the first 18 minutes, of which
 11 went into the full-size testbench build while the proofs and the other
-builds shared the cores. The proofs ran beside them, and the 52 mutants
-marked for CI then took 12 minutes, all killed or waived.
+builds shared the cores. The proofs ran beside them, and the 52 mutant rows
+then in CI took 12 minutes, all killed or waived. That run predates the
+whole table in CI, which adds the seven proofs of the equivalent rows, the
+four planted proof faults and the three restored rows.
 
 ## Measured results
 
@@ -159,7 +164,7 @@ Verification:
 | branches of `rtl/` covered | 90% | 100.0% (1,245 of 1,245), reduced-size top build | `make coverage` |
 | cover properties reached | all | 23 of 23 | `make coverage` |
 | properties proved unbounded | all listed | ID pool and merger in full; every landing property but the drain bound (see known issues) | `make prove` |
-| planted test bugs killed, proved equivalent or waived | every row | 50 of 58 drawn rows killed, 6 proved equivalent, 2 waived, 0 open (m57 left the table with its line); 4 of 4 planted proof faults caught | `make mutants`, `make mutants-eqy` |
+| planted test bugs killed, proved equivalent or waived | every row | 65 rows: 56 killed (4 of them the planted proof faults), 7 proved equivalent, 2 waived, 0 open; m62 to m64 bring back m22, m36 and m57 | `make mutants` |
 
 Synthesis at the ASAP7 slow corner, 2,222 ps (450 MHz), full size
 (`make synth`, 8 minutes on two threads, 4.2 GB peak):
@@ -402,9 +407,8 @@ These are checks that were not run, were run with less reach than the design nee
   m14 are SymbiYosys inductions on the planted copy rather than equivalence
   checks, because each rests on an invariant of the reachable states; m04's
   needs the bag length limit as an assumption and holds for bags of at most
-  1,024 rows, the specification's limit. The proofs stay out of CI; m26's
-  took 26 minutes in the last run of `make mutants-eqy` (30 minutes for all six
-  proofs at two jobs, on the final RTL).
+  1,024 rows, the specification's limit, so it must be revised if that limit
+  grows.
 - The line and branch figure, the second mutant set's results and the proof
   times were measured on a machine shared by several jobs, so run times are
   inflated.
@@ -424,7 +428,14 @@ These are checks that were not run, were run with less reach than the design nee
 - A clean `.ci/run` takes about 30 minutes on 8 cores: 30 minutes 12
   seconds in its last run, 12 seconds over the 30-minute aim. An earlier
   run, before the waived mutant rows were started first, shared the machine
-  with another test run and took 38.
+  with another test run and took 38. Both runs predate the whole mutant
+  table in CI, and no full `.ci/run` has been timed since. The rows it adds
+  took about 8 minutes of run time together in the whole-table run at three
+  jobs on a shared machine: the seven proofs 5 minutes (the longest 117 s),
+  the four planted proof faults 70 s, and the two restored rows with a
+  target 77 s. The mutants now also
+  wait for `make prove`, which took 14 minutes at three jobs on the shared
+  machine; its length within `make ci` has not been measured.
 
 ### Limits of the specification
 
