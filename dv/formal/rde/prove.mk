@@ -1,13 +1,18 @@
 # read engine id pools, one table port at eight read ids and one at four write ids
-PROVE_TASKS += rde.pool rde.cover rde.wpool rde.wcover
+RDE_TASKS := pool cover wpool wcover
+PROVE_TASKS += $(addprefix rde.,$(RDE_TASKS))
 PROVE_RDE_SOURCES := rtl/msm_rde_port.sv rtl/msm_rde_wr.sv rtl/common/msm_fifo.sv rtl/common/msm_skid.sv \
                      rtl/common/msm_ram_1r1w.sv $(wildcard $(PROVE_DIR)/rde/*)
 
-.PHONY: prove-rde prove-rde-fault prove-rde-wr-fault
+# one step per task, as for prove-landing
+PROVE_RDE_STEPS := $(addprefix prove-rde-,$(RDE_TASKS))
 
-prove-rde: $(PROVE_RDE_SOURCES)
-	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) prove \
-	  PROVE_TASKS="rde.pool rde.cover rde.wpool rde.wcover"
+.PHONY: prove-rde prove-rde-fault prove-rde-wr-fault $(PROVE_RDE_STEPS)
+
+prove-rde: $(PROVE_RDE_STEPS)
+
+$(PROVE_RDE_STEPS): prove-rde-%: $(PROVE_RDE_SOURCES)
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) prove PROVE_TASKS=rde.$*
 
 # planted fault: an id goes back to the free list on every beat, not only on the last;
 # the bounded run of the same properties gives the failing trace
