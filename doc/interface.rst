@@ -866,7 +866,11 @@ An on-chip target row is written through the tier as a load-port write is: a
 line that the row covers whole is written with fresh check bits, and a
 partial last line is a read-modify-write in which the bytes beyond the row
 keep their contents (see ECC). Every scrub of a written line is cancelled as
-a load-port write cancels it. The written data is visible to every row read
+a load-port write cancels it. A word that has become uncorrectable since the
+target row was read, and that the row covers only in part, keeps its raw
+data and check bits and the row's bytes in it are discarded, as a load-port
+write would discard them, and nothing is logged, because tier writes have
+no response. The written data is visible to every row read
 and load read issued after the job completes.
 
 Order and completion

@@ -5,8 +5,10 @@ inference. It serves up to 256 tables whose rows are split between 2 MB of
 on-chip SRAM and off-chip memory behind two 512-bit AXI4 read ports, reduces
 each bag of rows to one pooled vector on two paths (on-chip and off-chip),
 merges the two partials of every bag and sends the pooled vectors out in job,
-sample and table order. The design is synthesizable SystemVerilog for one
-450 MHz clock on ASAP7.
+sample and table order. Backward jobs run a training step on the same path:
+they sum the gradients of every row that a batch referenced and apply SGD or
+row-wise Adagrad to the row, which the optimizer writes back to its tier. The
+design is synthesizable SystemVerilog for one 450 MHz clock on ASAP7.
 
 ```
  s_axil ──► msm_regs ──► msm_frontend ─────────────── close records ───────────────┐
@@ -20,6 +22,9 @@ sample and table order. The design is synthesizable SystemVerilog for one
                                                                  ▲ │
                                                                  │ ▼
                                                               msm_rde ◄──► m_axi_tbl0, m_axi_tbl1
+                                                                 ▲          (reads, and writes of backward jobs)
+ backward jobs: targets from both reducers and g from msm_merger │
+ ──► msm_optim (staging, sum of squares, step, update) ──────────┴──► and tier writes into msm_onchip
  msm_status: counters, error log, interrupts (o_irq)
 ```
 
@@ -45,6 +50,14 @@ sample and table order. The design is synthesizable SystemVerilog for one
   bitmap; errors poison only the bags concerned and are logged.
 - Performance and event counters, landing-buffer occupancy (mean and peak),
   an error log and interrupts.
+- Training backward jobs: per table a list of unique rows with their
+  references into a gradient array (CSR form, up to 16,777,215 references a
+  row, optional FP32 factors), gradients in FP32 or BF16 summed in the
+  forward path's fixed order, SGD or row-wise Adagrad with correctly rounded
+  square root and division, FP32, BF16 and FP16 rows on either tier written
+  back with exact strobes through write channels of the table ports (64 IDs
+  each) or the tier's maintenance path, and every skipped row logged and
+  counted. Backward jobs are serialized against the jobs around them.
 
 The specification is `doc/interface.rst`, the microarchitecture
 `doc/architecture.rst`, the review of the plan `doc/design_review.rst` and the
@@ -52,28 +65,23 @@ verification plan and its results `doc/verification.rst`. The register header
 for software is `sw/msm_regs.h`, generated from `sw/msm_regs.json` by
 `sw/gen_regs.py`.
 
-## Release 1.0
+## Status
 
-This commit is release 1.0 of Misima-EGR, and `ID` reads 0x4D534D01 (block
-identifier and major version 1). Every feature above is built and tested at
-the top level against the reference model, and none is tied off. Each check
-below ran on the final RTL, and its figures are in Measured results.
+Release 1.0 was stated on commit d565b47, with `ID` reading 0x4D534D01.
+Since then the training backward path has been added and tested at the top
+level, and `ID` reads 0x4D534D02, the major version of the register map and
+descriptors that backward jobs need. Release 2.0 is not stated: the closure
+of the backward path (its proofs, a mutant draw over its lines, coverage,
+full-size synthesis and unit layouts) has not been done. The table gives, for
+each check of release 1.0, what ran on the current RTL.
 
-| check | target | result | make target |
+| check | target | current RTL | make target |
 | --- | --- | --- | --- |
-| lint, elaboration, unit and top-level tests, proofs, every mutant row | pass from a clean clone, aim 30 minutes on 8 cores | passed in 30 minutes 12 seconds with the 52 mutant rows then in CI; not yet timed with the whole table (see Known issues) | `make ci` (`.ci/run`) |
-| performance at 400-cycle latency, seeds 1 to 3 | bus >= 85%, >= 0.9 rows per cycle, wait <= 10% | bus 95.1% at worst, 0.928 rows per cycle, wait 4.5% at worst | `make perf` |
-| line and branch coverage of `rtl/`, cover properties | 90%, all | 100.0% and 100.0%, 23 of 23 | `make coverage` |
-| proofs of the equivalent mutants | every row | 7 of 7 proved, in CI through `make mutants` | `make mutants-eqy` |
-| full-size synthesis at 450 MHz, slow corner | no negative slack | +67 ps by the layout estimate, 1.19 mm² | `make synth` |
-| unit-by-unit layout at the reduced size | routed, no violation, slack met at WC and BC, equal to the RTL | all 11 units, worst setup +37 ps (WC), worst hold +0.3 ps (BC) | `make pnr` |
-
-What the release leaves open is in Known issues. In short, no whole block is
-routed (the units are laid out alone at the reduced size, without the wires
-between them), the flat netlist of the whole block is not proved equal to
-its RTL, the landing buffer's drain bound is proved only with a reduced
-credit pool, and the BC library gives no XOR2 and XNOR2 arcs, so those are
-not timed for hold.
+| lint, elaboration, unit and top-level tests, proofs, every mutant row | pass from a clean clone, aim 30 minutes on 8 cores | see Measured results and Known issues for the run time | `make ci` (`.ci/run`) |
+| performance at 400-cycle latency, seeds 1 to 3, forward and backward | bus >= 85%, >= 0.9 rows per cycle, wait <= 10% | see Measured results | `make perf` |
+| line and branch coverage of `rtl/`, cover properties | 90%, all | not run; 100.0%, 100.0% and 23 of 23 on the release 1.0 RTL | `make coverage` |
+| full-size synthesis at 450 MHz, slow corner | no negative slack | not run; +67 ps by the layout estimate on the release 1.0 RTL | `make synth` |
+| unit-by-unit layout at the reduced size | routed, no violation, slack met at WC and BC, equal to the RTL | not run; all 11 units met on the release 1.0 RTL, `msm_optim` never laid out | `make pnr` |
 
 ## Layout
 
@@ -93,7 +101,7 @@ make lint        # Verilator -Wall and slang on the full and the reduced build
 make elab        # synthesis front end: no latch, loop, undriven or multiply driven net
 make test        # unit, lane and top-level tests, directed and random, fixed seeds
 make mutants     # the planted test bugs of dv/mutants, each in a copy of the design
-make prove       # SymbiYosys proofs of the landing buffer, ID pool and merger
+make prove       # SymbiYosys proofs of the landing buffer, read and write ID pools and merger
 make perf        # the performance runs of the requirements on three seeds
 make coverage    # line and branch coverage of rtl/ and the cover properties
 make synth       # full-size synthesis and timing at 450 MHz
@@ -165,6 +173,11 @@ Verification:
 | cover properties reached | all | 23 of 23 | `make coverage` |
 | properties proved unbounded | all listed | ID pool and merger in full; every landing property but the drain bound (see known issues) | `make prove` |
 | planted test bugs killed, proved equivalent or waived | every row | 65 rows: 56 killed (4 of them the planted proof faults), 7 proved equivalent, 2 waived, 0 open; m62 to m64 bring back m22, m36 and m57 | `make mutants` |
+
+The synthesis and layout figures below are those of the release 1.0 RTL.
+Neither was run again after the backward path was added, so they leave out
+`msm_optim` and the changes to the front end, read engine, tier, reducers,
+merger, output stage, status and registers.
 
 Synthesis at the ASAP7 slow corner, 2,222 ps (450 MHz), full size
 (`make synth`, 8 minutes on two threads, 4.2 GB peak):
@@ -279,6 +292,40 @@ No test of `make test` fails today, and no known fault corrupts a result,
 loses or duplicates a row, breaks the output order or hangs the block. The
 lists below hold what is not built, not run, unmet or weaker than it should
 be.
+
+### Training backward path
+
+The backward path is built and passes its top-level tests, and its closure
+is the next step. Until then:
+
+- Not proved: that the optimizer pairs every bag's target, state and
+  gradient exactly once and in bag order with targets from both reducers in
+  any interleaving, and that the staging never admits a bag at or beyond the
+  oldest unretired bag plus eight. Both are concurrent assertions in
+  `msm_optim` and checked by simulation only. The write-ID pool is proved
+  for one table port at four IDs (`rde.wpool`).
+- No mutant has been drawn over the lines the backward path added or
+  changed. Six rows of the table follow their lines through those changes
+  with the same faults.
+- Coverage was not run on this RTL, the front-end, reducer and optimizer
+  unit testbenches are not part of it, and the backward tests have not run
+  at the reduced size.
+- Full-size synthesis and the unit layouts were not run with `msm_optim` or
+  the changed units, so their timing at 450 MHz is unknown. The optimizer's
+  staging ready depends in the same cycle on the bag field of the reducer's
+  beat, a path between two units that is not launched from a register at
+  the border, as every other unit-to-unit path is. The scalar step carries
+  the learning rate, epsilon and state along its 38 stages, about 3,000
+  registers that a job-constant learning rate and epsilon would not need.
+- `msm_frontend` (925 lines, most of them wiring and declarations) and
+  `msm_onchip` (826 lines with its assertions) are past the size at which a
+  module is usually split.
+- A tier line whose word turns uncorrectable between the target row's read
+  (which would have skipped the row) and its write-back loses the row's
+  bytes in that word when the row covers the word only in part: the
+  read-modify-write of the last line keeps the word's raw data and check
+  bits, as a load-port write does, and reports nothing, because tier writes
+  have no response. The interface specification states this outcome.
 
 ### Performance limits
 
