@@ -46,7 +46,7 @@ module msm_regs_observed
     // status window
     output sreg_req_t o_sreg_req,
     input  sreg_rsp_t i_sreg_rsp,
-    input  logic [8:0] i_units_idle
+    input  logic [9:0] i_units_idle
 );
   logic [AXIL_DATA_W-1:0] rdata;
   msm_regs u_regs (
@@ -100,7 +100,7 @@ module msm_regs_observed
     // status window
     output sreg_req_t o_sreg_req,
     input  sreg_rsp_t i_sreg_rsp,
-    input  logic [8:0] i_units_idle
+    input  logic [9:0] i_units_idle
 );
   logic [AXIL_DATA_W-1:0] rdata;
   msm_regs u_regs (
