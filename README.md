@@ -156,12 +156,24 @@ replaces the prediction with the whole credit window.
 
 | figure | target | default | full credit |
 | --- | --- | --- | --- |
-| read-data bus valid, all rows off-chip, port 0 / port 1 | >= 85% | 95.4% / 95.1% | 95.8% / 95.4% |
+| read-data bus valid, all rows off-chip, port 0 / port 1 | >= 85% | 95.5% / 95.2% | 95.8% / 95.4% |
 | rows reduced per cycle, 50/50 mix, output never stalled | >= 0.9 | 0.928 | 0.928 |
 | off-chip reducer waiting on an unlanded row, all off-chip | <= 10% | 4.5% | 3.9% |
 | off-chip reducer waiting on an unlanded row, 50/50 mix | <= 10% | 2.0% | 0.5% |
 | landing lines in use, all off-chip, mean / peak (no target) | | 975 / 1,000 | 1,011 / 1,020 |
 | landing lines in use, 50/50 mix, mean / peak (no target) | | 965 / 1,000 | 1,012 / 1,020 |
+
+The backward run (`perf_backward`, part of `make perf`) trains 26 all
+off-chip tables of 128-element BF16 rows with row-wise Adagrad and FP32
+gradients, 1 to 8 references per unique row drawn uniformly, with 400 cycles
+of latency and full data rate on every port, and measures 20,000 cycles after
+warm-up. Backward rows always issue against the full credit window.
+
+| figure | target | worst of seeds 1 to 3 |
+| --- | --- | --- |
+| read-data bus valid, port 0 / port 1 | >= 85% | 91.1% / 87.7% |
+| write bursts per cycle, both ports (no target) | | 0.088 to 0.090 |
+| write IDs in flight at most, of 64 per port (no target) | | 30 |
 
 Verification:
 
