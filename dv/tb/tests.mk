@@ -18,7 +18,8 @@ DV_REDUCED_DEFINES := -DTB_NUM_BANKS=2 -DTB_LANDING_BYTES=16384
 DV_REDUCED_TESTS := registers random_mix random_errors duplicate_rows row_errors back_to_back memory_mode \
 	address_errors load_port load_bursts ecc_corrected ecc_uncorrectable ecc_mixed_line ecc_scrub_write random_ecc \
 	ecc_scrub_write_lines ecc_mixed_load_read ecc_write_strobes ring_wrap_ownership reset_ports_quiet sched_window \
-	sched_tag_wrap
+	sched_tag_wrap backward_formats backward_staging backward_one_beat_rows backward_reset random_backward_stream \
+	random_backward_errors
 DV_REDUCED_SEEDS ?= 2 3 4 5
 
 # tests whose pooled vectors are also checked against float64 sums, and the
