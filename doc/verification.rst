@@ -294,8 +294,8 @@ runs the tests of ``DV_GRAD_TESTS`` (``backward_formats``,
 ``make grad-check-selftest`` runs the checker on records whose ``g`` is
 emulated with SoftFloat in the specification's order, on 60 records spoiled
 by leaving out a reference, ignoring a factor or moving an element past the
-bound, and on a truncated and an empty dump. It passed its four checks on
-commit ``ea31766``. Neither target is part of ``make test``.
+bound, and on a truncated and an empty dump. Both targets are part of
+``make test``.
 
 Unit tests
 ----------
@@ -416,7 +416,8 @@ The following are planned and not yet done:
 - coverage with the optimizer (``msm_optim``) and the other new unit
   testbenches, and a coverage run on the RTL of the backward path
 - a new mutant draw over the lines that the backward path added or changed
-- layout of the new and changed units
+- full-size synthesis with the optimizer, and layout of the new and changed
+  units
 
 Coverage
 ========
@@ -475,9 +476,11 @@ testbenches bring their backward cases along. The unit testbenches of the
 front end, reducer, optimizer and status unit, and the optimizer's step
 vectors (``fpu-opt-test``), are not built for coverage, so ``msm_optim``, its
 step units and the front end's backward walk are counted only as far as the
-top-level runs reach them. No coverage run has been made on this RTL. The
-backward tests are not among those of ``make dv-test-reduced``, so it is not
-known whether each of them fits the reduced tier.
+top-level runs reach them. No coverage run has been made on this RTL. Every
+backward test passed once on seed 1 at the reduced size, and six of them
+(``backward_formats``, ``backward_staging``, ``backward_one_beat_rows``,
+``backward_reset`` and the two random streams) are part of ``make
+dv-test-reduced``.
 
 Every source line and decision arm under ``rtl/`` counts, folded over
 instances. A line is covered when a statement block on it ran. Verilator
