@@ -208,13 +208,13 @@ JobResult ReferenceModel::run_backward(const JobDesc& job_in, const ModelMemorie
     bool previous_known = false;
     uint32_t previous_row = 0;
 
+    // offsets[0..U], so offsets[0] also for a table without unique rows
+    note_lines(table.offsets, 4 * (uint64_t{table.unique_count} + 1));
+    note_lines(table.rows, 4 * uint64_t{table.unique_count});
     for (uint32_t u = 0; u < table.unique_count; ++u) {
       const uint64_t row_address = (table.rows + uint64_t{u} * 4) & kAddressMask;
       const uint64_t begin_address = (table.offsets + uint64_t{u} * 4) & kAddressMask;
       const uint64_t end_address = (begin_address + 4) & kAddressMask;
-      note_lines(row_address, 4);
-      note_lines(begin_address, 4);
-      note_lines(end_address, 4);
       const uint32_t row = memories.host->read32(row_address);
       const uint32_t begin = memories.host->read32(begin_address);
       const uint32_t end = memories.host->read32(end_address);

@@ -775,6 +775,15 @@ void test_register_header() {
   CHECK_EQ(MSM_ERR_TLIST_RESP_MASK, uint32_t{msm::kCauseTlistResp});
   CHECK_EQ(MSM_ERR_TABLE_BAD_MASK, uint32_t{msm::kCauseTableBad});
   CHECK_EQ(MSM_ERR_OUT_RESP_MASK, uint32_t{msm::kCauseOutResp});
+  CHECK_EQ(MSM_ERR_REF_BAD_MASK, uint32_t{msm::kCauseRefBad});
+  CHECK_EQ(MSM_ERR_ROW_ORDER_MASK, uint32_t{msm::kCauseRowOrder});
+  CHECK_EQ(MSM_ERR_TARGET_FMT_MASK, uint32_t{msm::kCauseTargetFmt});
+  CHECK_EQ(MSM_ERR_STRIDE_SHORT_MASK, uint32_t{msm::kCauseStrideShort});
+  CHECK_EQ(MSM_ERR_WR_RESP_MASK, uint32_t{msm::kCauseWrResp});
+  CHECK_EQ(MSM_JOB_STATUS_ERR_MASK, msm::kCauseMask);
+  CHECK_EQ(MSM_JOB_STATUS_TAG_SHIFT, 16);
+  CHECK_EQ(MSM_ERRLOG_HEAD1_CAUSE_MASK, msm::kCauseMask);
+  CHECK_EQ(MSM_ERRLOG_HEAD1_TAG_SHIFT, 16);
   CHECK_EQ(MSM_TUSER_TAG_MASK, 0x1FFFEu);
   CHECK_EQ(MSM_HOST_ID_INDICES, 2);
 #if defined(MSM_REG_ROWS_UPDATED)
@@ -1243,6 +1252,46 @@ void test_backward_skip_causes() {
   CHECK_EQ(write_failed.log.size(), size_t{1});
 }
 
+
+// the host lines a backward job may read: offsets[0..U] and the unique rows
+// of every table, U = 0 included, and the references and factors of rows with
+// a valid count only (u1 below has offsets decreasing)
+void test_backward_read_lines() {
+  msm::MapEntry entry;
+  entry.dim = 16;
+  entry.count = 1;
+  entry.ranges[0] = msm::Range{99, msm::Tier::kOffChip, msm::RowFormat::kFp32, 1, 0x4000};
+  BackwardFixture fixture(4, entry);
+  fixture.gradient(0, 16, 0x3F800000);
+  auto may_read = [](const msm::JobResult& result, uint64_t address) {
+    return std::find(result.read_lines.begin(), result.read_lines.end(), address / 64) != result.read_lines.end();
+  };
+  fixture.table.offsets = 0x10040;
+  fixture.bags({}, {});
+  const msm::JobResult empty = fixture.run();
+  CHECK_EQ(empty.err, 0u);
+  CHECK_EQ(may_read(empty, 0x10040), true);
+  CHECK_EQ(may_read(empty, fixture.table.rows), false);
+
+  // u1 has offsets decreasing: its references are never read
+  fixture.table.offsets = 0x10000;
+  fixture.table.factors = true;
+  fixture.table.refs = 0x20000;
+  fixture.table.factors_addr = 0x30000;
+  fixture.bags({1, 2, 3}, {{0}, {}, {0}});
+  const uint32_t offsets[4] = {0x800, 0x801, 0x400, 0x401};
+  fixture.host.write(fixture.table.offsets, offsets, sizeof offsets);
+  const msm::JobResult walked = fixture.run();
+  CHECK_EQ(walked.stats.rows_updated, uint64_t{2});
+  CHECK_EQ(walked.stats.rows_skipped, uint64_t{1});
+  CHECK_EQ(may_read(walked, 0x10000), true);
+  CHECK_EQ(may_read(walked, fixture.table.rows), true);
+  CHECK_EQ(may_read(walked, 0x20000 + 4 * 0x800), true);
+  CHECK_EQ(may_read(walked, 0x30000 + 4 * 0x800), true);
+  CHECK_EQ(may_read(walked, 0x20000 + 4 * 0x400), true);
+  CHECK_EQ(may_read(walked, 0x20000 + 4 * 0x600), false);
+  CHECK_EQ(may_read(walked, 0x30000 + 4 * 0x600), false);
+}
 }  // namespace
 
 int main() {
@@ -1275,6 +1324,7 @@ int main() {
   run("backward_sgd_writes", test_backward_sgd_writes);
   run("backward_adagrad_state", test_backward_adagrad_state);
   run("backward_skip_causes", test_backward_skip_causes);
+  run("backward_read_lines", test_backward_read_lines);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
