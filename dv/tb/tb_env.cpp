@@ -1432,6 +1432,9 @@ unsigned Env::submit(const msm::JobDesc& job, bool advance) {
       result.log.push_back(msm::LogEntry{msm::LogSource::kOutput, desc.tag, 0, 0, msm::kCauseOutResp});
     }
   }
+  // the job's tier reads come before its tier writes, so they are noted
+  // against the lines as they are before the writes
+  for (const auto& [line, reads] : result.stats.faulty_reads) note_tier_read(line, reads);
   if (desc.backward) {
     // the model's updates become the expected memory for every later job
     for (const auto& write : result.writes) {
@@ -1464,7 +1467,6 @@ unsigned Env::submit(const msm::JobDesc& job, bool advance) {
   expected_bags += desc.backward ? result.stats.bags : result.vectors.size();
   expected_rows_on += result.stats.rows_onchip;
   expected_rows_off += result.stats.rows_offchip;
-  for (const auto& [line, reads] : result.stats.faulty_reads) note_tier_read(line, reads);
 
   record->entry = (registers.producer() + staged_jobs) & 63;
   const msm::DescriptorWords words = msm::encode_job(job);
@@ -1661,12 +1663,10 @@ void Env::check_counters() {
   expect(msm::reg::kOnRows, expected_rows_on, "ON_ROWS");
   expect(msm::reg::kOffRows, expected_rows_off, "OFF_ROWS");
   expect(msm::reg::kMerges, expected_rows_off - table0.bursts - table1.bursts, "MERGES");
-  if (msm::reg::kBackwardMap) {
-    expect(msm::reg::kRowsUpdated, expected_rows_updated, "ROWS_UPDATED");
-    expect(msm::reg::kRowsSkipped, expected_rows_skipped, "ROWS_SKIPPED");
-    expect(msm::reg::kTbl0Writes, table0.write_bursts, "TBL0_WRITES");
-    expect(msm::reg::kTbl1Writes, table1.write_bursts, "TBL1_WRITES");
-  }
+  expect(msm::reg::kRowsUpdated, expected_rows_updated, "ROWS_UPDATED");
+  expect(msm::reg::kRowsSkipped, expected_rows_skipped, "ROWS_SKIPPED");
+  expect(msm::reg::kTbl0Writes, table0.write_bursts, "TBL0_WRITES");
+  expect(msm::reg::kTbl1Writes, table1.write_bursts, "TBL1_WRITES");
   // write bursts per port as the model placed them
   for (unsigned port = 0; port < 2; ++port) {
     const uint64_t seen = port ? table1.write_bursts : table0.write_bursts;

@@ -255,6 +255,20 @@ void test_backward_formats(Env& env) {
       table.state_word = env.random().below(16);
       gradients.push_back(table);
     }
+    // before the first job, a correctable word in an on-chip target of
+    // tables 21 and 22: a whole line, and outside the strobes of a partial
+    // last line, whose read-modify-write reads the line again
+    if (tag == 0x9100) {
+      for (size_t t = 1; t < gradients.size(); ++t) {
+        const msm::MapEntry& entry = tables[t].second;
+        for (uint32_t row : gradients[t].rows) {
+          const msm::RowLookup lookup = env.model.lookup(entry, row);
+          if (lookup.tier != Tier::kOnChip) continue;
+          env.inject_ecc(static_cast<uint32_t>(lookup.line) + lookup.lines - 1, 5, env.random().below(64));
+          break;
+        }
+      }
+    }
     BackwardJob options;
     options.tag = tag++;
     options.adagrad = run.adagrad;
