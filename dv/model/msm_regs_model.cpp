@@ -33,7 +33,7 @@ RegisterModel::Access RegisterModel::access(uint32_t address) {
   if (in_block(address, reg::kRing, 16 * reg::kRingEntries)) return Access::kReadWrite;
   if (in_block(address, reg::kJobStatus, reg::kRingEntries)) return Access::kReadOnly;
   if (address >= reg::kCycles && address <= reg::kErrors) return Access::kReadOnly;
-  if (reg::kBackwardMap && address >= reg::kRowsUpdated && address <= reg::kTbl1Writes) return Access::kReadOnly;
+  if (address >= reg::kRowsUpdated && address <= reg::kTbl1Writes) return Access::kReadOnly;
   switch (address) {
     case reg::kId:
     case reg::kStatus:

@@ -47,10 +47,8 @@ void test_registers(Env& env) {
   expect_read(msm::reg::kErrlogPop + 3, 0, msm::reg::kSlvErr);
   expect_read(msm::reg::kEccAddr, 0, 0);
   for (uint32_t address = msm::reg::kOnBusy; address <= msm::reg::kErrors; address += 4) expect_read(address, 0, 0);
-  if (msm::reg::kBackwardMap) {
-    for (uint32_t address = msm::reg::kRowsUpdated; address <= msm::reg::kTbl1Writes; address += 4) {
-      expect_read(address, 0, 0);
-    }
+  for (uint32_t address = msm::reg::kRowsUpdated; address <= msm::reg::kTbl1Writes; address += 4) {
+    expect_read(address, 0, 0);
   }
   // no row has been issued, so no landing line has been in use
   expect_read(msm::reg::kLandOcc, 0, 0);
@@ -58,10 +56,10 @@ void test_registers(Env& env) {
   const uint32_t cycles = env.read(msm::reg::kCycles);
   if (cycles == 0) env.error("CYCLES does not count");
 
-  // unmapped addresses are refused with every strobe pattern
-  const uint32_t after_counters = msm::reg::kBackwardMap ? msm::reg::kTbl1Writes + 4 : msm::reg::kRowsUpdated;
+  // unmapped addresses are refused with every strobe pattern; the backward
+  // counters end at 0x0494
   for (uint32_t address : {0x001Cu, 0x0028u, 0x00FCu, 0x01C0u, 0x0300u, 0x0408u, 0x040Cu, 0x0428u, 0x043Cu,
-                           after_counters, 0x0800u, 0x0FFCu, 0x2000u, 0xFFFCu}) {
+                           0x0498u, 0x049Cu, 0x0800u, 0x0FFCu, 0x2000u, 0xFFFCu}) {
     expect_read(address, 0, msm::reg::kSlvErr);
     env.write_checked(address, 0xFFFFFFFF);
     env.write_checked(address, 0xFFFFFFFF, static_cast<uint8_t>(env.random().below(15)));
@@ -73,10 +71,8 @@ void test_registers(Env& env) {
                                   msm::reg::kErrlogHead1,  msm::reg::kEccAddr,        msm::reg::kJobStatus,
                                   msm::reg::kJobStatus + 4 * 37, msm::reg::kJobStatus + 4 * 63};
   for (uint32_t address = msm::reg::kCycles; address <= msm::reg::kErrors; address += 4) read_only.push_back(address);
-  if (msm::reg::kBackwardMap) {
-    for (uint32_t address = msm::reg::kRowsUpdated; address <= msm::reg::kTbl1Writes; address += 4) {
-      read_only.push_back(address);
-    }
+  for (uint32_t address = msm::reg::kRowsUpdated; address <= msm::reg::kTbl1Writes; address += 4) {
+    read_only.push_back(address);
   }
   read_only.push_back(msm::reg::kLandOcc);
   for (uint32_t address : read_only) env.write_checked(address, 0x5A5A5A5A);
@@ -88,10 +84,8 @@ void test_registers(Env& env) {
   expect_read(msm::reg::kErrlogHead0, 0, 0);
   expect_read(msm::reg::kEccAddr, 0, 0);
   for (uint32_t address = msm::reg::kOnBusy; address <= msm::reg::kErrors; address += 4) expect_read(address, 0, 0);
-  if (msm::reg::kBackwardMap) {
-    for (uint32_t address = msm::reg::kRowsUpdated; address <= msm::reg::kTbl1Writes; address += 4) {
-      expect_read(address, 0, 0);
-    }
+  for (uint32_t address = msm::reg::kRowsUpdated; address <= msm::reg::kTbl1Writes; address += 4) {
+    expect_read(address, 0, 0);
   }
   expect_read(msm::reg::kLandOcc, 0, 0);
   // a LAND_PEAK write takes the lines in use, none here, whatever the data

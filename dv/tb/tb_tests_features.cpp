@@ -492,9 +492,9 @@ void test_feature_descriptor_fields(Env& env) {
   };
   auto submit_dirty = [&](msm::JobDesc job) {
     msm::DescriptorWords words = msm::encode_job(job);
-    // bits 20 to 22 and words 10 and 11 hold the backward fields, zero for a
-    // forward job
-    words[0] |= 0xFF800000u;
+    // bit 20 is the kind; a forward job's bits 21 and 22 and words 10 and
+    // 11 are ignored like its reserved bits
+    words[0] |= 0xFFE00000u;
     words[1] |= 0xFF000000u;
     words[2] |= 0xFFFFFE00u;
     words[3] = static_cast<uint32_t>(random.next());
@@ -504,7 +504,7 @@ void test_feature_descriptor_fields(Env& env) {
     words[7] |= 0xFFFF0000u;
     words[8] |= 0x11;
     words[9] |= 0xFFFF0000u;
-    for (unsigned w = 12; w < 16; ++w) words[w] = static_cast<uint32_t>(random.next());
+    for (unsigned w = 10; w < 16; ++w) words[w] = static_cast<uint32_t>(random.next());
     const msm::JobDesc seen = msm::decode_job(words);
     const unsigned entry = env.submit(seen, false);
     for (unsigned w = 0; w < 16; ++w) env.write_checked(msm::reg::kRing + 64 * entry + 4 * w, words[w]);
