@@ -874,6 +874,106 @@ void test_backward_pitches(Env& env) {
   }
 }
 
+// host read IDs of a backward job between two forward jobs: table lists on
+// 0, offsets on 1, references with the indices on 2, factors with the
+// weights on 3 and unique rows on 4, each stream in job order
+void test_backward_host_ids(Env& env) {
+  Bench bench(env);
+  if (!write_ports_present(env)) return;
+  struct Request {
+    uint32_t id;
+    uint64_t line;
+    uint32_t beats;
+  };
+  std::vector<Request> requests;
+  env.extra_outputs = [&](Vmsm_top& t) {
+    if (!env.in_reset && t.m_axi_host_arvalid && t.m_axi_host_arready) {
+      requests.push_back({t.m_axi_host_arid, t.m_axi_host_araddr / 64, t.m_axi_host_arlen + 1u});
+    }
+  };
+  const msm::MapEntry first = place_table(
+      bench, 140, 64, {{40, Tier::kOffChip, RowFormat::kBf16}, {20, Tier::kOnChip, RowFormat::kFp16}});
+  const msm::MapEntry second = place_table(bench, 141, 32, {{60, Tier::kOffChip, RowFormat::kFp32}});
+  bench.work.flush_tier();
+  const std::vector<TableUse> uses{{140, PoolMode::kWeightedSum}, {141, PoolMode::kSum}};
+  auto forward = [&](uint32_t tag) {
+    Bags bags(6);
+    for (auto& sample : bags) {
+      sample.push_back(bench.work.random_bag(env.random().range(1, 10), 60));
+      sample.push_back(bench.work.random_bag(env.random().range(1, 10), 60));
+    }
+    env.submit(bench.job(tag, uses, bags), false);
+  };
+  forward(0xA300);
+  std::vector<GradientTable> tables{random_gradients(env, 140, pick_rows(env, all_rows(first), 30), 6, 40),
+                                    random_gradients(env, 141, pick_rows(env, all_rows(second), 30), 6, 40)};
+  tables[0].factors = true;
+  BackwardJob options;
+  options.tag = 0xA301;
+  env.submit(backward_job(env, bench.work, options, tables), false);
+  forward(0xA302);
+  env.advance_producer();
+  finish_backward(env, bench.work);
+  env.extra_outputs = nullptr;
+
+  // each array lies in lines of its own, so a line names its stream and job
+  std::map<uint64_t, std::pair<uint32_t, size_t>> owner;
+  auto claim = [&](uint64_t begin, uint64_t end, uint32_t stream, size_t job) {
+    if (end <= begin) return;
+    for (uint64_t line = begin / 64; line <= (end - 1) / 64; ++line) owner[line] = {stream, job};
+  };
+  for (size_t j = 0; j < env.jobs.size(); ++j) {
+    const msm::JobResult& result = env.jobs[j]->result;
+    claim(result.desc.table_list, result.desc.table_list + 64ull * result.desc.tables, 0, j);
+    for (const auto& table : result.table_list) {
+      const uint32_t begin = env.host.memory.read32(table.offsets);
+      const uint32_t end = env.host.memory.read32(table.offsets + 4ull * result.desc.batch);
+      claim(table.offsets, table.offsets + 4ull * (result.desc.batch + 1), 1, j);
+      claim(table.indices + 4ull * begin, table.indices + 4ull * end, 2, j);
+      if (table.mode == PoolMode::kWeightedSum) claim(table.weights + 4ull * begin, table.weights + 4ull * end, 3, j);
+    }
+    for (const auto& table : result.backward_list) {
+      const uint32_t begin = env.host.memory.read32(table.offsets);
+      const uint32_t end = env.host.memory.read32(table.offsets + 4ull * table.unique_count);
+      claim(table.offsets, table.offsets + 4ull * (table.unique_count + 1), 1, j);
+      claim(table.refs + 4ull * begin, table.refs + 4ull * end, 2, j);
+      if (table.factors) claim(table.factors_addr + 4ull * begin, table.factors_addr + 4ull * end, 3, j);
+      claim(table.rows, table.rows + 4ull * table.unique_count, 4, j);
+    }
+  }
+  std::array<size_t, 5> latest{};
+  std::array<uint32_t, 5> counts{};
+  uint32_t reported = 0;
+  for (const auto& request : requests) {
+    for (uint32_t beat = 0; beat < request.beats; ++beat) {
+      const auto found = owner.find(request.line + beat);
+      char text[160];
+      std::string problem;
+      if (found == owner.end()) {
+        std::snprintf(text, sizeof text, "host ar: line 0x%llx belongs to no array",
+                      static_cast<unsigned long long>((request.line + beat) * 64));
+      } else if (request.id != found->second.first) {
+        std::snprintf(text, sizeof text, "host ar: id %u for line 0x%llx of stream %u (job %zu)", request.id,
+                      static_cast<unsigned long long>((request.line + beat) * 64), found->second.first,
+                      found->second.second);
+      } else if (found->second.second < latest[request.id]) {
+        std::snprintf(text, sizeof text, "host ar: stream %u reads job %zu after job %zu", request.id,
+                      found->second.second, latest[request.id]);
+      } else {
+        latest[request.id] = found->second.second;
+        continue;
+      }
+      if (reported++ < 8) env.error(text);
+      break;
+    }
+    if (request.id < 5) ++counts[request.id];
+  }
+  std::printf("  host reads per stream: %u %u %u %u %u\n", counts[0], counts[1], counts[2], counts[3], counts[4]);
+  for (uint32_t stream = 0; stream < 5; ++stream) {
+    if (!counts[stream]) env.error("test construction: no read on host stream " + std::to_string(stream));
+  }
+}
+
 // a stream of forward and backward jobs over shared tables, queued a few at
 // a time, with random latency and backpressure on every port; with errors,
 // read errors, uncorrectable tier words and CSR errors, and write errors in
@@ -1065,6 +1165,7 @@ const TestRegistration registration({
     {"backward_reset", test_backward_reset, 1200000},
     {"backward_stop", test_backward_stop, 1000000},
     {"backward_pitches", test_backward_pitches, 1000000},
+    {"backward_host_ids", test_backward_host_ids, 1000000},
     {"random_backward_stream", test_random_backward_stream, 1500000},
     {"random_backward_errors", test_random_backward_errors, 1500000},
     {"perf_backward", test_perf_backward, 400000},
