@@ -21,11 +21,18 @@ for name in $(cat "$logs"/*.log | grep '^FAIL ' | awk '{print $2}' | sort -u); d
     unexpected=$((unexpected + 1))
   fi
 done
+# a run that stopped before its verdict (an assertion, a crash) fails, and
+# counts as known when its test is listed
 for log in "$logs"/*.log; do
   if ! grep -q -E '^(PASS|FAIL) ' "$log"; then
-    echo "no result: $(basename "$log" .log)"
+    run=$(basename "$log" .log)
     failed=$((failed + 1))
-    unexpected=$((unexpected + 1))
+    if listed "${run%.*}"; then
+      echo "known failure, no result: $run"
+    else
+      echo "no result: $run"
+      unexpected=$((unexpected + 1))
+    fi
   fi
 done
 echo "$passed passed, $failed failed"

@@ -974,6 +974,29 @@ void test_backward_host_ids(Env& env) {
   }
 }
 
+// rounds of three short backward jobs on one off-chip table, queued with one
+// RING_PROD write each round, so the front end takes the later jobs' arrays
+// while the first still runs
+void test_backward_job_queue(Env& env) {
+  Bench bench(env);
+  if (!write_ports_present(env)) return;
+  const msm::MapEntry entry = place_table(bench, 150, 64, {{32, Tier::kOffChip, RowFormat::kBf16}});
+  uint32_t tag = 0xA400;
+  for (uint32_t round = 0; round < 20; ++round) {
+    for (uint32_t j = 0; j < 3; ++j) {
+      std::vector<GradientTable> tables{
+          random_gradients(env, 150, pick_rows(env, all_rows(entry), env.random().range(4, 6)), 3, 16)};
+      BackwardJob options;
+      options.tag = tag++;
+      options.adagrad = round % 2 == 1;
+      env.submit(backward_job(env, bench.work, options, tables), false);
+    }
+    env.advance_producer();
+    env.wait_jobs();
+  }
+  finish_backward(env, bench.work);
+}
+
 // a stream of forward and backward jobs over shared tables, queued a few at
 // a time, with random latency and backpressure on every port; with errors,
 // read errors, uncorrectable tier words and CSR errors, and write errors in
@@ -1166,6 +1189,7 @@ const TestRegistration registration({
     {"backward_stop", test_backward_stop, 1000000},
     {"backward_pitches", test_backward_pitches, 1000000},
     {"backward_host_ids", test_backward_host_ids, 1000000},
+    {"backward_job_queue", test_backward_job_queue, 1000000},
     {"random_backward_stream", test_random_backward_stream, 1500000},
     {"random_backward_errors", test_random_backward_errors, 1500000},
     {"perf_backward", test_perf_backward, 400000},

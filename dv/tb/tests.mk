@@ -86,7 +86,8 @@ dv-test: dv-build
 	   for test in $$($(DV_BUILD)/obj/tb --list | grep '^random_'); do \
 	     for seed in $(DV_RANDOM_SEEDS); do echo "$$test $$seed"; done; done; } | \
 	 xargs -P $(DV_JOBS) -n 2 sh -c '$(DV_BUILD)/obj/tb +test=$$0 +seed=$$1 +verilator+rand+reset+2 \
-	   > $(DV_BUILD)/logs/$$0.$$1.log 2>&1; grep -h -E "^(PASS|FAIL) |PERF" $(DV_BUILD)/logs/$$0.$$1.log'
+	   > $(DV_BUILD)/logs/$$0.$$1.log 2>&1; grep -h -E "^(PASS|FAIL) |PERF" $(DV_BUILD)/logs/$$0.$$1.log || \
+	   echo "NO RESULT $$0 seed $$1"'
 	@$(DV_DIR)/tb/summary.sh $(DV_BUILD)/logs $(DV_DIR)/tests/known_failures.txt
 
 # the representative subset at the reduced size
@@ -97,7 +98,8 @@ dv-test-reduced: dv-build-reduced
 	   for test in $(filter random_%,$(DV_REDUCED_TESTS)); do \
 	     for seed in $(DV_REDUCED_SEEDS); do echo "$$test $$seed"; done; done; } | \
 	 xargs -P $(DV_JOBS) -n 2 sh -c '$(DV_BUILD_REDUCED)/obj/tb +test=$$0 +seed=$$1 +verilator+rand+reset+2 \
-	   > $(DV_BUILD_REDUCED)/logs/$$0.$$1.log 2>&1; grep -h -E "^(PASS|FAIL) " $(DV_BUILD_REDUCED)/logs/$$0.$$1.log'
+	   > $(DV_BUILD_REDUCED)/logs/$$0.$$1.log 2>&1; grep -h -E "^(PASS|FAIL) " $(DV_BUILD_REDUCED)/logs/$$0.$$1.log || \
+	   echo "NO RESULT $$0 seed $$1"'
 	@$(DV_DIR)/tb/summary.sh $(DV_BUILD_REDUCED)/logs $(DV_DIR)/tests/known_failures.txt reduced
 
 # pooled vectors of the data tests against float64 sums; the testbench's own
