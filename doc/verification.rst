@@ -1125,6 +1125,26 @@ was redrawn and no fault was rewritten.
 The draw leaves out ``msm_pkg.sv`` and ``rtl/common``, but the runner applies
 a row in any file.
 
+Rows moved by the backward path
+-------------------------------
+
+The training backward path changed the lines of seven rows, and each keeps
+its fault on the line that now does its job. ``m02`` swaps the placement
+lookup's check and classify requesters, which became two arms of a case of
+three requesters, so its fault now puts the classify valid on the check arm.
+``m08`` inverts the host stream grant's condition, which now also compares
+the round-robin turn. ``m38``'s line was realigned. ``m17``, ``m20`` and
+``m35`` keep their text, which now occurs more than once in its file, at
+their new line numbers. ``m30``'s text also stands on the reset line of the
+same register, where the runner found it first after the lines moved. Placed
+there, it survived the first CI run of the whole table on the integrated
+RTL, so its line number now names the job start's copy, on which it was
+drawn, and there ``memory_mode`` kills it. The runner trusts a row's line
+number whenever the old text stands on that line, so a row whose text occurs
+more than once can land on the wrong copy when lines move. A check of every
+row's surrounding lines against the release 1.0 RTL found no other such
+row.
+
 Equivalent rows
 ---------------
 
