@@ -77,8 +77,8 @@ each check of release 1.0, what ran on the current RTL.
 
 | check | target | current RTL | make target |
 | --- | --- | --- | --- |
-| lint, elaboration, unit and top-level tests, proofs, every mutant row | pass from a clean clone, aim 30 minutes on 8 cores | see Measured results and Known issues for the run time | `make ci` (`.ci/run`) |
-| performance at 400-cycle latency, seeds 1 to 3, forward and backward | bus >= 85%, >= 0.9 rows per cycle, wait <= 10% | see Measured results | `make perf` |
+| lint, elaboration, unit and top-level tests, proofs, every mutant row | pass from a clean clone, aim 30 minutes on 8 cores | passed in 22 minutes 23 seconds; 65 mutant rows, 0 open | `make ci` (`.ci/run`) |
+| performance at 400-cycle latency, seeds 1 to 3, forward and backward | bus >= 85%, >= 0.9 rows per cycle, wait <= 10% | every target met: forward bus 95.2% at worst, 0.928 rows per cycle, wait 4.5% at worst; backward bus 87.7% at worst | `make perf` |
 | line and branch coverage of `rtl/`, cover properties | 90%, all | not run; 100.0%, 100.0% and 23 of 23 on the release 1.0 RTL | `make coverage` |
 | full-size synthesis at 450 MHz, slow corner | no negative slack | not run; +67 ps by the layout estimate on the release 1.0 RTL | `make synth` |
 | unit-by-unit layout at the reduced size | routed, no violation, slack met at WC and BC, equal to the RTL | not run; all 11 units met on the release 1.0 RTL, `msm_optim` never laid out | `make pnr` |
@@ -133,14 +133,12 @@ reduced credit pool and its planted fault (`make prove-landing-drain`,
 Mutants m51 and m59 have no target that kills them; they run in CI as
 waived rows (see the known issues). `make soak` runs the random tests on many seeds with
 drawn memory, sink and register settings at both sizes (see `dv/README.rst`).
-A clean `.ci/run` from a fresh clone of the final code, with an empty HOME
-and nothing else running, passed in 30 minutes 12 seconds on the 8-core
-machine with one job per core. The tests took the first 18 minutes, of which
-11 went into the full-size testbench build while the proofs and the other
-builds shared the cores. The proofs ran beside them, and the 52 mutant rows
-then in CI took 12 minutes, all killed or waived. That run predates the
-whole table in CI, which adds the seven proofs of the equivalent rows, the
-four planted proof faults and the three restored rows.
+A clean `.ci/run` from a fresh clone of the current code, with an empty HOME
+and nothing else running, passed in 22 minutes 23 seconds on the 8-core
+machine with one job per core. The whole mutant table ran once the tests
+and the proofs had passed, and its longest rows were the two waived ones,
+which run every top-level test (572 and 591 seconds). It printed 56
+killed, 7 proved equivalent, 2 waived and 0 open of 65 rows.
 
 ## Measured results
 
@@ -484,17 +482,10 @@ These are checks that were not run, were run with less reach than the design nee
   and a dropped one look the same. The on-chip unit testbench watches the
   scrub handshakes and sees writes land with the line's scrub in flight,
   in a candidate register and in the queue.
-- A clean `.ci/run` takes about 30 minutes on 8 cores: 30 minutes 12
-  seconds in its last run, 12 seconds over the 30-minute aim. An earlier
-  run, before the waived mutant rows were started first, shared the machine
-  with another test run and took 38. Both runs predate the whole mutant
-  table in CI, and no full `.ci/run` has been timed since. The rows it adds
-  took about 8 minutes of run time together in the whole-table run at three
-  jobs on a shared machine: the seven proofs 5 minutes (the longest 117 s),
-  the four planted proof faults 70 s, and the two restored rows with a
-  target 77 s. The mutants now also
-  wait for `make prove`, which took 14 minutes at three jobs on the shared
-  machine; its length within `make ci` has not been measured.
+- A clean `.ci/run` took 22 minutes 23 seconds on 8 cores with nothing
+  else running. An earlier clean run of nearly the same code shared the
+  machine with performance and proof runs and took 40 minutes, so the
+  figure depends on the machine's load.
 
 ### Limits of the specification
 
