@@ -178,10 +178,10 @@ Verification:
 | figure | target | result | make target |
 | --- | --- | --- | --- |
 | pooled outputs bit-exact against the model | all | every vector of every test | `make test` |
-| lines of `rtl/` covered | 90% | 100.0% (3,095 of 3,095), reduced-size top build | `make coverage` |
-| branches of `rtl/` covered | 90% | 100.0% (1,245 of 1,245), reduced-size top build | `make coverage` |
-| cover properties reached | all | 23 of 23 | `make coverage` |
-| properties proved unbounded | all listed | ID pool and merger in full; every landing property but the drain bound (see known issues) | `make prove` |
+| lines of `rtl/` covered | 90% | 100.0% (3,095 of 3,095) on the release 1.0 RTL, reduced-size top build; not run since | `make coverage` |
+| branches of `rtl/` covered | 90% | 100.0% (1,245 of 1,245) on the release 1.0 RTL, reduced-size top build; not run since | `make coverage` |
+| cover properties reached | all | 23 of 23 on the release 1.0 RTL; not run since | `make coverage` |
+| properties proved unbounded | all listed | read and write ID pools and merger in full; every landing property but the drain bound (see known issues) | `make prove` |
 | planted test bugs killed, proved equivalent or waived | every row | 65 rows: 56 killed (4 of them the planted proof faults), 7 proved equivalent, 2 waived, 0 open; m62 to m64 bring back m22, m36 and m57 | `make mutants` |
 
 The synthesis and layout figures below are those of the release 1.0 RTL.
@@ -268,7 +268,7 @@ of each routed unit (`make pnr`, table by `make pnr-report`):
 | msm_regs | 26,492 | 6,547 | 51.1 | 2 | +369.6 | +6.7 | +407.0 | +45.4 | 0 | 0 | equivalent |
 
 Cells leave out taps and fill; area is that of cells, taps and macros.
-Every unit was synthesized and laid out from scratch on the final RTL, the
+Every unit was synthesized and laid out from scratch on the release 1.0 RTL, the
 units three at a time on two or three threads each; the reducer took 61
 minutes, the landing buffer 44 and the rest under 35 (`make pnr-times`).
 Every unit uses the same settings but five. The scheduler's macros take a
@@ -438,12 +438,15 @@ These are checks that were not run, were run with less reach than the design nee
   the landing buffer has only 64 slots there, and the two margins give the
   same peak, so there it checks the bound but not the margin's effect.
 - The seed sweep (`make soak` at both sizes) last ran on commit 05f03c2,
-  whose RTL is the final RTL, with a 70-minute budget at two jobs: seeds
+  whose RTL is the release 1.0 RTL, with a 70-minute budget at two jobs: seeds
   2000 to 2059 of every random test at both sizes, with drawn memory, sink
   and register settings, 840 runs in 50 minutes, all started and all
   passed. The directed tests were not run with this sweep (they run in
   `make test` on their fixed seeds). The sweep is a sample of seeds, not a
-  proof.
+  proof. It was not rerun with the backward path. On the current RTL 120
+  runs outside the suite passed: the two random backward streams on seeds
+  100 to 139 and four directed backward tests on seeds 100 to 109, at full
+  size.
 - Coverage (`make coverage`) is measured on the reduced-size top-level build,
   because the instrumented full-size model takes too long to compile, and is
   not part of CI: its last run took 23 minutes with two jobs on the shared
