@@ -467,8 +467,10 @@ These are checks that were not run, were run with less reach than the design nee
   m14 are SymbiYosys inductions on the planted copy rather than equivalence
   checks, because each rests on an invariant of the reachable states; m04's
   needs the bag length limit as an assumption and holds for bags of at most
-  1,024 rows, the specification's limit, so it must be revised if that limit
-  grows.
+  1,024 rows, the specification's limit for forward bags, so it must be
+  revised if that limit grows. Backward bags, of up to 16,777,215
+  references, leave through the backward dispatcher and never reach m04's
+  line.
 - The line and branch figure, the second mutant set's results and the proof
   times were measured on a machine shared by several jobs, so run times are
   inflated.
