@@ -273,8 +273,18 @@ beyond that.
 Write errors are placed only where no later job reads the row, because a
 failed write leaves the row undefined. ``make dv-test`` runs every backward
 test, the two random ones on further seeds, and ``perf_backward`` is one of
-the runs of ``make dv-perf``. No result of these tests on the integrated
-block is given in this document yet.
+the runs of ``make dv-perf``. ``backward_host_ids`` checks that a backward
+job's arrays are read on their own host IDs, each in job order, between two
+forward jobs, and ``backward_job_queue`` queues three short backward jobs
+with one ``RING_PROD`` write, again and again. On the integrated block every
+backward test passed in a clean ``.ci/run``, the two random ones on seeds 1
+to 13, and ``perf_backward`` met its target on seeds 1 to 3 (91.1% and
+87.7% read-bus use at worst). ``backward_job_queue`` and seeds of
+``random_backward_stream`` and ``backward_formats`` first stopped on the
+front end's assertion ``a_own_bound``: its backward ownership counters had
+two bits and wrapped with three backward jobs queued, which without
+assertions hung a job. The counters now hold every taken job of the ring,
+and those runs pass.
 
 Gradient check
 --------------
