@@ -115,9 +115,6 @@ module msm_fp32_sqrt
     logic [TRIAL_W-1:0] less_two;
     logic [TRIAL_W-1:0] three_x;
     logic [TRIAL_W-1:0] three_y;
-    logic [TRIAL_W-1:0] three_sum;
-    logic [TRIAL_W-1:0] three_carry;
-    logic [TRIAL_W-1:0] less_three;
     logic [DIGIT_W-1:0] digit;
     // the chosen trial is at most twice the root, so its top bits are zero
     /* verilator lint_off UNUSEDSIGNAL */
@@ -133,29 +130,19 @@ module msm_fp32_sqrt
     assign less_two = trial - TRIAL_W'({root, 4'b0100});
     assign three_x = ~TRIAL_W'({root, 4'b0111});
     assign three_y = ~TRIAL_W'({root, 3'b000});
-    assign three_sum = trial ^ three_x ^ three_y;
-    assign three_carry = {
-      (trial[TRIAL_W-2:0] & three_x[TRIAL_W-2:0]) | (trial[TRIAL_W-2:0] & three_y[TRIAL_W-2:0])
-          | (three_x[TRIAL_W-2:0] & three_y[TRIAL_W-2:0]),
-      1'b0
-    };
-    assign less_three = three_sum + three_carry;
 
-    always_comb begin
-      if (!less_three[TRIAL_W-1]) begin
-        digit = DIGIT_W'(3);
-        rem_next = less_three;
-      end else if (!less_two[TRIAL_W-1]) begin
-        digit = DIGIT_W'(2);
-        rem_next = less_two;
-      end else if (!less_one[TRIAL_W-1]) begin
-        digit = DIGIT_W'(1);
-        rem_next = less_one;
-      end else begin
-        digit = '0;
-        rem_next = trial;
-      end
-    end
+    msm_radix4_digit #(
+        .WIDTH(TRIAL_W)
+    ) u_digit (
+        .i_trial   (trial),
+        .i_less_one(less_one),
+        .i_less_two(less_two),
+        .i_three_w (trial),
+        .i_three_x (three_x),
+        .i_three_y (three_y),
+        .o_digit   (digit),
+        .o_rem     (rem_next)
+    );
 
     always_ff @(posedge i_clk) begin
       if (i_en) begin

@@ -9,6 +9,7 @@ rtl/msm_fp32_add.sv
 rtl/msm_fp32_mul.sv
 rtl/msm_fp_unpack.sv
 rtl/msm_fp_pack.sv
+rtl/common/msm_radix4_digit.sv
 rtl/msm_fp32_sqrt.sv
 rtl/msm_fp32_div.sv
 rtl/msm_optim_step.sv

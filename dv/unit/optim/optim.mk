@@ -2,7 +2,7 @@ OPTIM_DIR   := dv/unit/optim
 OPTIM_BUILD ?= $(BUILD)/optim
 OPTIM_SEEDS ?= 1 2 3
 OPTIM_RTL   := rtl/msm_pkg.sv $(wildcard rtl/common/*.sv) $(wildcard rtl/macros/*.sv) \
-               rtl/msm_fp32_add.sv rtl/msm_fp32_mul.sv rtl/msm_fp_pack.sv rtl/msm_fp32_sqrt.sv \
+               rtl/msm_fp32_add.sv rtl/msm_fp32_mul.sv rtl/msm_fp_pack.sv rtl/common/msm_radix4_digit.sv rtl/msm_fp32_sqrt.sv \
                rtl/msm_fp32_div.sv rtl/msm_optim_step.sv rtl/msm_recip_rom.sv rtl/msm_optim_stage.sv \
                rtl/msm_optim_sumsq.sv rtl/msm_optim_update.sv rtl/msm_optim_write.sv rtl/msm_optim.sv
 OPTIM_BIN   := $(OPTIM_BUILD)/Vtb_optim_top
