@@ -77,7 +77,7 @@ each check of release 1.0, what ran on the current RTL.
 
 | check | target | current RTL | make target |
 | --- | --- | --- | --- |
-| lint, elaboration, unit and top-level tests, proofs, every mutant row | pass from a clean clone, aim 30 minutes on 8 cores | passed in 22 minutes 23 seconds; 65 mutant rows, 0 open | `make ci` (`.ci/run`) |
+| lint, elaboration, unit and top-level tests, proofs, every mutant row | pass from a clean clone, aim 30 minutes on 8 cores | passed in 21 minutes 36 seconds; 65 mutant rows, 0 open | `make ci` (`.ci/run`) |
 | performance at 400-cycle latency, seeds 1 to 3, forward and backward | bus >= 85%, >= 0.9 rows per cycle, wait <= 10% | every target met: forward bus 95.2% at worst, 0.928 rows per cycle, wait 4.5% at worst; backward bus 87.7% at worst | `make perf` |
 | line and branch coverage of `rtl/`, cover properties | 90%, all | not run; 100.0%, 100.0% and 23 of 23 on the release 1.0 RTL | `make coverage` |
 | full-size synthesis at 450 MHz, slow corner | no negative slack | not run; +67 ps by the layout estimate on the release 1.0 RTL | `make synth` |
@@ -134,10 +134,10 @@ Mutants m51 and m59 have no target that kills them; they run in CI as
 waived rows (see the known issues). `make soak` runs the random tests on many seeds with
 drawn memory, sink and register settings at both sizes (see `dv/README.rst`).
 A clean `.ci/run` from a fresh clone of the current code, with an empty HOME
-and nothing else running, passed in 22 minutes 23 seconds on the 8-core
+and nothing else running, passed in 21 minutes 36 seconds on the 8-core
 machine with one job per core. The whole mutant table ran once the tests
 and the proofs had passed, and its longest rows were the two waived ones,
-which run every top-level test (572 and 591 seconds). It printed 56
+which run every top-level test (599 and 585 seconds). It printed 56
 killed, 7 proved equivalent, 2 waived and 0 open of 65 rows.
 
 ## Measured results
@@ -487,7 +487,7 @@ These are checks that were not run, were run with less reach than the design nee
   and a dropped one look the same. The on-chip unit testbench watches the
   scrub handshakes and sees writes land with the line's scrub in flight,
   in a candidate register and in the queue.
-- A clean `.ci/run` took 22 minutes 23 seconds on 8 cores with nothing
+- A clean `.ci/run` took 21 minutes 36 seconds on 8 cores with nothing
   else running. An earlier clean run of nearly the same code shared the
   machine with performance and proof runs and took 40 minutes, so the
   figure depends on the machine's load.
