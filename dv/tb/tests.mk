@@ -38,7 +38,8 @@ DV_MODEL_SRC := $(addprefix $(DV_DIR)/model/,msm_fp.cpp msm_memory.cpp msm_model
 DV_TB_SRC := $(addprefix $(DV_DIR)/tb/,tb_main.cpp tb_env.cpp tb_workload.cpp tb_scenario.cpp tb_backdoor.cpp \
 	tb_tests.cpp tb_tests_jobs.cpp tb_tests_ecc.cpp tb_tests_cover.cpp tb_tests_review.cpp tb_tests_access.cpp \
 	tb_tests_sched.cpp tb_tests_handshake.cpp)
-DV_TB_SRC += $(DV_DIR)/tb/tb_tests_features.cpp $(DV_DIR)/tb/tb_tests_backward.cpp
+DV_TB_SRC += $(DV_DIR)/tb/tb_tests_features.cpp $(DV_DIR)/tb/tb_backward.cpp $(DV_DIR)/tb/tb_tests_backward.cpp \
+	$(DV_DIR)/tb/tb_tests_bwd_cover.cpp
 DV_HEADERS := $(wildcard $(DV_DIR)/model/*.h $(DV_DIR)/tb/*.h)
 
 DV_VERILATOR_FLAGS := --cc --exe --build --assert -Wno-fatal --x-assign unique --x-initial unique \
