@@ -251,6 +251,44 @@ beyond that.
        below the gradient's lines) or a misaligned array in the second
        descriptor, then a good job
      - the five jobs aborted with ``table_bad`` between good ones
+   * - ``backward_staging_long_onchip``
+     - 40 on-chip targets in FP16 and FP32 with 12 to 16 references of their
+       own each (4 to 6 at the reduced size), at 400 to 600 cycles of table
+       latency
+     - as above, and the first gradient read of some bag at least 150 cycles
+       before the state write of the bag eight places earlier, so that a
+       target of the on-chip reducer met a full staging
+   * - ``backward_staging_long_offchip``
+     - 48 off-chip targets with 10 to 16 references of their own each and
+       factors, both write channels held until the read buses have been
+       quiet for 1,500 cycles
+     - as above, no write burst taken while held, and reads resuming after
+       the release, so that a target of the off-chip reducer met a full
+       staging
+   * - ``backward_long_bags``
+     - unique rows of 1,023, 1,024, 1,025 and 2,049 references on both
+       tiers, 1,024 and 1,025 copies of one gradient row, and short rows
+       between them
+     - as above
+   * - ``backward_state_lines``
+     - two Adagrad jobs over runs of adjacent rows whose state words share
+       lines, with the state arrays of three tables back to back, so that a
+       line is shared across a table boundary and across the row of a fourth
+       table
+     - as above, the second job reading the states the first one wrote
+   * - ``backward_write_id_pool``
+     - SGD over 384 one-line off-chip rows with one one-line gradient each,
+       write responses after 2,000 to 2,500 cycles
+     - as above, and all 64 write IDs of each port in flight, never more
+   * - ``backward_skip_causes``
+     - 19 short jobs in turn, each with one skip cause alone: ``ref_bad``,
+       ``row_order``, ``target_fmt``, ``stride_short``, ``row_addr`` (page,
+       tier end, beyond the table), ``bag_bad`` (decreasing offsets, more
+       than 16,777,215 references), ``csr_resp`` (each of the four arrays),
+       ``row_resp`` (target, state line, gradient), ``ecc_uncorr`` and
+       ``wr_resp`` (row and state write)
+     - after each job its status, log entries and counters, and the lines of
+       every row it left unwritten
    * - ``random_backward_stream``
      - ten forward and backward jobs over three shared tables of random D,
        format (INT8 included) and tier, queued a few at a time, with random

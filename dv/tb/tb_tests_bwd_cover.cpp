@@ -1,7 +1,5 @@
 #include <algorithm>
 #include <cstdio>
-#include <cstring>
-#include <functional>
 #include <map>
 #include <set>
 #include <string>
@@ -53,12 +51,12 @@ void private_refs(GradientTable& table, uint32_t min_refs, uint32_t max_refs, En
   table.grad_rows = next;
 }
 
-// on-chip targets, each with 12 to 16 references of its own, at 400 to 600
-// cycles of table latency: the on-chip reducer brings targets far ahead of the
-// gradients of the oldest bag, and the staging fills from the on-chip side.
-// The state write of a bag follows its pairing, so a bag whose first gradient
-// read went out well before the state write of the bag eight places earlier
-// had its target dispatched while that bag was still unpaired.
+// on-chip targets with 12 to 16 references of their own each, at 400 to 600
+// cycles of table latency, so the targets run far ahead of the oldest bag's
+// gradients. The reduced landing buffer keeps a quarter of the rows in flight,
+// so there the bags have 4 to 6 references. A state write follows its bag's pairing, so a gradient read well
+// before the state write of the bag eight places earlier shows a target
+// brought to a full staging.
 void test_backward_staging_long_onchip(Env& env) {
   env.traffic.table_latency_min = 400;
   env.traffic.table_latency_max = 600;
@@ -75,7 +73,8 @@ void test_backward_staging_long_onchip(Env& env) {
   table.number = 200;
   const uint32_t offset = env.random().below(spacing);
   for (uint32_t u = 0; u < bags; ++u) table.rows.push_back(u * spacing + offset);
-  private_refs(table, 12, 16, env);
+  const bool reduced = kLandingLines < 1024;
+  private_refs(table, reduced ? 4 : 12, reduced ? 6 : 16, env);
   BackwardJob options;
   options.tag = 0xB100;
   options.bf16_grad = true;
@@ -127,11 +126,11 @@ void test_backward_staging_long_onchip(Env& env) {
   }
 }
 
-// off-chip targets with 10 to 16 references each, and the table ports' write
-// channels held until the read buses go quiet: the optimizer cannot write, so
-// it stops pairing, and the off-chip reducer brings targets to a full staging.
-// A target of bag j reaches the staging only after the gradients of every
-// earlier bag, so without the hold the pairing keeps up with the reducer.
+// off-chip targets with 10 to 16 references each and both write channels held
+// until the read buses go quiet. An off-chip target reaches the staging only
+// after the gradients of every earlier bag, so the staging fills from the
+// off-chip side only while the optimizer stops pairing, here because it cannot
+// write.
 void test_backward_staging_long_offchip(Env& env) {
   env.traffic.table_latency_min = 100;
   env.traffic.table_latency_max = 300;
@@ -185,7 +184,7 @@ void test_backward_long_bags(Env& env) {
   if (!write_ports_present(env)) return;
   const msm::MapEntry mixed = place_table(
       bench, 202, 16, {{16, Tier::kOffChip, RowFormat::kFp32}, {16, Tier::kOnChip, RowFormat::kFp16}});
-  const msm::MapEntry narrow = place_table(bench, 203, 32, {{24, Tier::kOffChip, RowFormat::kBf16}});
+  place_table(bench, 203, 32, {{24, Tier::kOffChip, RowFormat::kBf16}});
   bench.work.flush_tier();
   auto random_refs = [&](uint32_t count, uint32_t rows) {
     std::vector<uint32_t> refs(count);
@@ -219,7 +218,6 @@ void test_backward_long_bags(Env& env) {
   if (env.model.lookup(mixed, 17).tier != Tier::kOnChip || env.model.lookup(mixed, 9).tier != Tier::kOffChip) {
     env.error("test construction: the long bags are not on both tiers");
   }
-  (void)narrow;
   finish_backward(env, bench.work);
 }
 
@@ -237,8 +235,8 @@ void test_backward_state_lines(Env& env) {
       bench, 204, 64, {{30, Tier::kOffChip, RowFormat::kBf16}, {10, Tier::kOnChip, RowFormat::kBf16}});
   const msm::MapEntry c = place_table(
       bench, 205, 16, {{8, Tier::kOnChip, RowFormat::kFp32}, {12, Tier::kOffChip, RowFormat::kFp32}});
-  const msm::MapEntry b = place_table(bench, 206, 32, {{16, Tier::kOffChip, RowFormat::kFp16}});
-  const msm::MapEntry d = place_table(
+  place_table(bench, 206, 32, {{16, Tier::kOffChip, RowFormat::kFp16}});
+  place_table(
       bench, 207, 128, {{6, Tier::kOffChip, RowFormat::kFp16}, {6, Tier::kOnChip, RowFormat::kBf16}});
   work.flush_tier();
   const uint64_t state = work.alloc_offchip_lines(8, 64) * 64;
@@ -308,8 +306,6 @@ void test_backward_state_lines(Env& env) {
     env.submit(job);
     finish_backward(env, work);
   }
-  (void)b;
-  (void)d;
 }
 
 // SGD over one-line off-chip rows with one one-line gradient each and write

@@ -19,13 +19,14 @@ DV_REDUCED_TESTS := registers random_mix random_errors duplicate_rows row_errors
 	address_errors load_port load_bursts ecc_corrected ecc_uncorrectable ecc_mixed_line ecc_scrub_write random_ecc \
 	ecc_scrub_write_lines ecc_mixed_load_read ecc_write_strobes ring_wrap_ownership reset_ports_quiet sched_window \
 	sched_tag_wrap backward_formats backward_staging backward_one_beat_rows backward_reset random_backward_stream \
-	random_backward_errors
+	random_backward_errors backward_staging_long_onchip backward_staging_long_offchip backward_long_bags \
+	backward_state_lines backward_write_id_pool backward_skip_causes
 DV_REDUCED_SEEDS ?= 2 3 4 5
 
 # tests whose pooled vectors are also checked against float64 sums, and the
 # backward tests whose aggregated gradients are
 DV_POOL_TESTS := random_mix fp32_rows fp16_rows int8_rows mean_pool weighted_pool
-DV_GRAD_TESTS := backward_formats backward_every_sample backward_duplicate_refs random_backward_stream
+DV_GRAD_TESTS := backward_formats backward_every_sample backward_duplicate_refs random_backward_stream backward_long_bags
 DV_RTL_FILES := -f rtl/msm_top.f -f rtl/macros/macros.f
 
 # the table ports' write channels and the release 2 register map, once the
