@@ -336,8 +336,9 @@ with the model's ``g``. ``dv/py/grad_check.py`` checks each element against
 the float64 sum of its terms within ``(n - 1) * 2^-24`` of the sum of
 absolute values, which holds for any addition order. ``make dv-grad-check``
 runs the tests of ``DV_GRAD_TESTS`` (``backward_formats``,
-``backward_every_sample``, ``backward_duplicate_refs`` and
-``random_backward_stream``) with dumps and checks each one.
+``backward_every_sample``, ``backward_duplicate_refs``,
+``random_backward_stream`` and ``backward_long_bags``) with dumps and checks
+each one.
 
 ``make grad-check-selftest`` runs the checker on records whose ``g`` is
 emulated with SoftFloat in the specification's order, on 60 records spoiled
