@@ -17,21 +17,34 @@ namespace {
 using msm::RowFormat;
 using msm::Tier;
 
-// table-port requests as the peers took them: read bursts and write bursts by
-// their first line
+// table-port bursts as the peers took them
+struct Burst {
+  uint64_t cycle = 0;
+  uint64_t line = 0;
+  uint32_t lines = 0;
+};
+
 struct PortTrace {
-  std::vector<std::pair<uint64_t, uint64_t>> reads;
-  std::vector<std::pair<uint64_t, uint64_t>> writes;
+  std::vector<Burst> reads;
+  std::vector<Burst> writes;
 };
 
 void trace_ports(Env& env, PortTrace& trace) {
   env.extra_outputs = [&env, &trace](Vmsm_top& t) {
     if (env.in_reset) return;
-    if (t.m_axi_tbl0_arvalid && t.m_axi_tbl0_arready) trace.reads.push_back({env.now(), t.m_axi_tbl0_araddr / 64});
-    if (t.m_axi_tbl1_arvalid && t.m_axi_tbl1_arready) trace.reads.push_back({env.now(), t.m_axi_tbl1_araddr / 64});
+    if (t.m_axi_tbl0_arvalid && t.m_axi_tbl0_arready) {
+      trace.reads.push_back({env.now(), t.m_axi_tbl0_araddr / 64, t.m_axi_tbl0_arlen + 1u});
+    }
+    if (t.m_axi_tbl1_arvalid && t.m_axi_tbl1_arready) {
+      trace.reads.push_back({env.now(), t.m_axi_tbl1_araddr / 64, t.m_axi_tbl1_arlen + 1u});
+    }
 #ifdef TB_BWD_PORTS
-    if (t.m_axi_tbl0_awvalid && t.m_axi_tbl0_awready) trace.writes.push_back({env.now(), t.m_axi_tbl0_awaddr / 64});
-    if (t.m_axi_tbl1_awvalid && t.m_axi_tbl1_awready) trace.writes.push_back({env.now(), t.m_axi_tbl1_awaddr / 64});
+    if (t.m_axi_tbl0_awvalid && t.m_axi_tbl0_awready) {
+      trace.writes.push_back({env.now(), t.m_axi_tbl0_awaddr / 64, t.m_axi_tbl0_awlen + 1u});
+    }
+    if (t.m_axi_tbl1_awvalid && t.m_axi_tbl1_awready) {
+      trace.writes.push_back({env.now(), t.m_axi_tbl1_awaddr / 64, t.m_axi_tbl1_awlen + 1u});
+    }
 #endif
   };
 }
@@ -101,13 +114,13 @@ void test_backward_staging_long_onchip(Env& env) {
   if (state_bag.size() != bags) env.error("test construction: two trained rows share a state line");
   std::vector<uint64_t> first_read(bags, ~0ull);
   std::vector<uint64_t> state_write(bags, ~0ull);
-  for (const auto& [cycle, line] : trace.reads) {
-    const auto found = gradient_bag.find(line);
-    if (found != gradient_bag.end()) first_read[found->second] = std::min(first_read[found->second], cycle);
+  for (const Burst& read : trace.reads) {
+    const auto found = gradient_bag.find(read.line);
+    if (found != gradient_bag.end()) first_read[found->second] = std::min(first_read[found->second], read.cycle);
   }
-  for (const auto& [cycle, line] : trace.writes) {
-    const auto found = state_bag.find(line);
-    if (found != state_bag.end()) state_write[found->second] = std::min(state_write[found->second], cycle);
+  for (const Burst& write : trace.writes) {
+    const auto found = state_bag.find(write.line);
+    if (found != state_bag.end()) state_write[found->second] = std::min(state_write[found->second], write.cycle);
   }
   // the margin covers the tier read of a target and the step from pairing to
   // the state write
@@ -469,6 +482,8 @@ void test_backward_skip_causes(Env& env) {
       {Fault::kStateWrite, "wr_resp state", msm::kCauseWrResp},
   };
 
+  PortTrace trace;
+  trace_ports(env, trace);
   uint32_t tag = 0xB600;
   for (const auto& test : cases) {
     const Fault fault = test.fault;
@@ -549,6 +564,7 @@ void test_backward_skip_causes(Env& env) {
       for (uint32_t l = 0; l < lookup.lines; ++l) env.offchip.read((lookup.line + l) * 64, before[lookup.line + l].data(), 64);
     }
     const uint32_t skipped_before = env.read(msm::reg::kRowsSkipped);
+    trace.reads.clear();
     env.submit(job);
     const msm::JobResult& result = env.jobs.back()->result;
     std::set<uint32_t> updated;
@@ -575,6 +591,42 @@ void test_backward_skip_causes(Env& env) {
         for (uint32_t l = 0; l < lookup.lines; ++l) untouched[lookup.line + l] = before[lookup.line + l];
       } else {
         untouched_tier.push_back({static_cast<uint32_t>(lookup.line), lookup.lines});
+      }
+    }
+
+    // lines the job must not read: every line of a row that fails a row
+    // check, and the gradient rows of references at or above G or whose
+    // reference or factor came in a failed beat
+    std::map<uint64_t, const char*> unread;
+    std::set<uint32_t> checked;
+    for (const auto& entry : result.log) {
+      if (entry.source == msm::LogSource::kRow) checked.insert(entry.sample);
+    }
+    std::set<uint64_t> state_lines;
+    for (uint32_t k = 0; k < rows.size(); ++k) {
+      if (!checked.count(k)) state_lines.insert((desc.state_addr + 4ull * rows[k]) / 64);
+    }
+    const uint32_t gradient_lines = msm::gradient_lines(layout.entry.dim, false);
+    auto gradient_unread = [&](uint32_t ref) {
+      for (uint32_t l = 0; l < gradient_lines; ++l) unread[desc.grad_addr / 64 + uint64_t{desc.grad_pitch} * ref + l] = "gradient";
+    };
+    for (uint32_t k = 0; k < rows.size(); ++k) {
+      if (checked.count(k)) {
+        const msm::RowLookup lookup = env.model.lookup(layout.entry, rows[k]);
+        if (lookup.tier == Tier::kOffChip && std::count(rows.begin(), rows.end(), rows[k]) == 1) {
+          for (uint32_t l = 0; l < lookup.lines; ++l) unread[lookup.line + l] = "target";
+        }
+        const uint64_t state_line = (desc.state_addr + 4ull * rows[k]) / 64;
+        if (!state_lines.count(state_line)) unread[state_line] = "state";
+        for (uint32_t ref : table.refs[k]) gradient_unread(ref);
+        continue;
+      }
+      const uint32_t begin = env.host.memory.read32(desc.offsets + 4ull * k);
+      for (size_t i = 0; i < table.refs[k].size(); ++i) {
+        const uint32_t ref = table.refs[k][i];
+        const bool failed = env.host.read_errors.any(desc.refs + 4ull * (begin + i), 4) ||
+                            (table.factors && env.host.read_errors.any(desc.factors_addr + 4ull * (begin + i), 4));
+        if (failed || ref >= desc.grad_rows) gradient_unread(ref);
       }
     }
 
@@ -605,11 +657,23 @@ void test_backward_skip_causes(Env& env) {
         env.error(text);
       }
     }
+    for (const Burst& read : trace.reads) {
+      for (uint64_t line = read.line; line < read.line + read.lines; ++line) {
+        const auto found = unread.find(line);
+        if (found == unread.end()) continue;
+        char text[160];
+        std::snprintf(text, sizeof text, "case %s: %s line 0x%llx was read", test.name, found->second,
+                      static_cast<unsigned long long>(line * 64));
+        env.error(text);
+      }
+    }
     const uint32_t skipped = env.read(msm::reg::kRowsSkipped);
     const uint32_t status = env.read(msm::reg::kJobStatus + 4 * env.jobs.back()->entry) & msm::kCauseMask;
-    std::printf("  %-36s JOB_STATUS 0x%04x, %zu log entries of causes 0x%04x, ROWS_SKIPPED +%u, %zu rows unwritten\n",
-                test.name, status, entries, logged, skipped - skipped_before, unwritten.size());
+    std::printf("  %-36s JOB_STATUS 0x%04x, %zu log entries of causes 0x%04x, ROWS_SKIPPED +%u, %zu rows unwritten, "
+                "%zu lines unread\n",
+                test.name, status, entries, logged, skipped - skipped_before, unwritten.size(), unread.size());
   }
+  env.extra_outputs = nullptr;
   env.check_tier(0, bench.work.tier_lines_used());
 }
 
