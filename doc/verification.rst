@@ -287,8 +287,10 @@ beyond that.
        than 16,777,215 references), ``csr_resp`` (each of the four arrays),
        ``row_resp`` (target, state line, gradient), ``ecc_uncorr`` and
        ``wr_resp`` (row and state write)
-     - after each job its status, log entries and counters, and the lines of
-       every row it left unwritten
+     - after each job its status, log entries and counters, the lines of
+       every row it left unwritten, and no table-port read of a line of a
+       row that failed a row check or of a gradient row whose reference is
+       at or above ``G`` or came in a failed beat
    * - ``random_backward_stream``
      - ten forward and backward jobs over three shared tables of random D,
        format (INT8 included) and tier, queued a few at a time, with random
