@@ -954,11 +954,12 @@ bag's causes.
    * - ``ecc_uncorr``
      - a line of an on-chip target row has an uncorrectable word
 
-A write response other than OKAY on a row or state write sets ``wr_resp``:
-the job completes with ``wr_resp`` in its status, one entry is logged per
+A write response of SLVERR or DECERR on a row or state write sets
+``wr_resp``: the job completes with ``wr_resp`` in its status, one entry is logged per
 failing write (table and ``u`` of its row), and the contents of the row or
 state are unknown. Such a row counts in ``ROWS_UPDATED``, not in
-``ROWS_SKIPPED``.
+``ROWS_SKIPPED``. The engine issues no exclusive write, so EXOKAY is not a
+valid response to its writes; it is taken as OKAY.
 
 Entries of rows skipped after their bag was made appear in unique-row order.
 The order between them and the entries of rows skipped by the row checks, and
