@@ -30,29 +30,24 @@ module msm_optim_step
   localparam int RATE_AT = DENOM_AT + DIV_STAGES;
   localparam int OUT_AT = RATE_AT + 1;
 
-  // operand delay lines, entry k delayed by k+1 cycles
+  // The optimizer, lr and eps are the job's own and hold still while any of
+  // its rows is in the step, so they are read where used and not carried.
+  logic sgd;
+
+  assign sgd = i_optim == OPT_SGD;
+
+  // row delay lines, entry k delayed by k+1 cycles
   logic [31:0] state_pipe_r[STATE_AT];
-  logic [31:0] eps_pipe_r[ROOT_AT];
-  logic [31:0] lr_pipe_r[RATE_AT];
-  logic sgd_pipe_r[RATE_AT];
   logic [SIDE_W-1:0] side_pipe_r[RATE_AT];
   logic valid_pipe_r[RATE_AT];
 
   always_ff @(posedge i_clk) begin
     state_pipe_r[0] <= i_state;
-    eps_pipe_r[0] <= i_eps;
-    lr_pipe_r[0] <= i_lr;
-    sgd_pipe_r[0] <= i_optim == OPT_SGD;
-    side_pipe_r[0] <= i_side;
+    side_pipe_r[0]  <= i_side;
     for (int k = 1; k < STATE_AT; k++) begin
       state_pipe_r[k] <= state_pipe_r[k-1];
     end
-    for (int k = 1; k < ROOT_AT; k++) begin
-      eps_pipe_r[k] <= eps_pipe_r[k-1];
-    end
     for (int k = 1; k < RATE_AT; k++) begin
-      lr_pipe_r[k]   <= lr_pipe_r[k-1];
-      sgd_pipe_r[k]  <= sgd_pipe_r[k-1];
       side_pipe_r[k] <= side_pipe_r[k-1];
     end
   end
@@ -106,14 +101,14 @@ module msm_optim_step
       .i_clk(i_clk),
       .i_en (1'b1),
       .i_a  (root),
-      .i_b  (eps_pipe_r[ROOT_AT-1]),
+      .i_b  (i_eps),
       .o_sum(denom)
   );
 
   msm_fp32_div u_rate (
       .i_clk (i_clk),
       .i_en  (1'b1),
-      .i_a   (lr_pipe_r[DENOM_AT-1]),
+      .i_a   (i_lr),
       .i_b   (denom),
       .o_quot(rate)
   );
@@ -123,14 +118,14 @@ module msm_optim_step
   logic [31:0] state_next_pipe_r[OUT_AT-STATE_AT];
 
   always_ff @(posedge i_clk) begin
-    state_next_pipe_r[0] <= sgd_pipe_r[STATE_AT-1] ? state_pipe_r[STATE_AT-1] : state_sum;
+    state_next_pipe_r[0] <= sgd ? state_pipe_r[STATE_AT-1] : state_sum;
     for (int k = 1; k < OUT_AT - STATE_AT; k++) begin
       state_next_pipe_r[k] <= state_next_pipe_r[k-1];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_rate <= sgd_pipe_r[RATE_AT-1] ? lr_pipe_r[RATE_AT-1] : rate;
+    o_rate <= sgd ? i_lr : rate;
     o_side <= side_pipe_r[RATE_AT-1];
   end
 
@@ -157,6 +152,20 @@ module msm_optim_step
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid && i_optim == OPT_ADAGRAD |-> !$isunknown(
       {i_q, i_recip, i_eps}
+  ));
+  // the job's operands hold while a row is in the step
+  logic busy;
+
+  always_comb begin
+    busy = 1'b0;
+    for (int k = 0; k < RATE_AT; k++) begin
+      busy = busy || valid_pipe_r[k];
+    end
+  end
+
+  a_job_operands_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy |-> $stable(
+      {i_optim, i_lr, i_eps}
   ));
   a_outputs_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> !$isunknown(

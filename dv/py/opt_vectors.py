@@ -645,6 +645,16 @@ def recip_table():
     return [sf_bits(sf.f32_div(one, sf32(n))) for n in counts]
 
 
+def job_leaders(rng, n):
+    """Index of the first vector of each vector's job, jobs of 1 to 16 vectors."""
+    starts = np.zeros(n, dtype=bool)
+    ends = np.cumsum(rng.integers(1, 17, n // 4 + 1))
+    starts[ends[ends < n]] = True
+    if n:
+        starts[0] = True
+    return np.maximum.accumulate(np.where(starts, np.arange(n), 0))
+
+
 def step_operands(rng, count):
     recips = u32(recip_table())
     counts = mode_counts(rng, count, {
@@ -693,6 +703,9 @@ def step_operands(rng, count):
             pool = u32(SPECIALS)
             q, state, lr, eps = (rng.choice(pool, n) for _ in range(4))
             recip = np.where(rng.integers(0, 2, n) == 1, recip, rng.choice(pool, n))
+        # the optimizer, lr and eps are a job's own and hold over its run of vectors
+        leader = job_leaders(rng, n)
+        optim, lr, eps = (u32(np.broadcast_to(column, (n,)))[leader] for column in (optim, lr, eps))
         chunks.append(([u32(q), u32(state), u32(recip), u32(lr), u32(eps), u32(optim)], name))
 
     columns = [np.concatenate([c[0][i] for c in chunks]) for i in range(6)]

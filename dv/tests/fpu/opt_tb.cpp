@@ -288,9 +288,17 @@ int main(int argc, char** argv) {
       ++resets_done;
     }
     bool in_reset = reset_left > 0;
+    // The optimizer, lr and eps of a job hold while any of its rows is in the
+    // step, so a vector of another job waits until the step has drained.
+    const Vector* held = step_flight.empty() ? nullptr : &step_vectors[step_flight.back().index];
+    auto same_job = [&](const Vector& v) {
+      return held == nullptr || (v.field[3] == held->field[3] && v.field[4] == held->field[4] &&
+                                 (v.field[5] & 1) == (held->field[5] & 1));
+    };
     bool step_valid = false;
     size_t step_index = 0;
-    if (!in_reset && !step_waiting.empty() && (first_after_reset || !stall())) {
+    if (!in_reset && !step_waiting.empty() && same_job(step_vectors[step_waiting.front()]) &&
+        (first_after_reset || !stall())) {
       step_valid = true;
       step_index = step_waiting.front();
       step_waiting.pop_front();
@@ -315,6 +323,11 @@ int main(int argc, char** argv) {
       top->i_step_eps = random_word();
       top->i_step_optim = random_word() & 1;
       top->i_step_side = random_word();
+      if (held != nullptr && !in_reset) {
+        top->i_step_lr = held->field[3];
+        top->i_step_eps = held->field[4];
+        top->i_step_optim = held->field[5] & 1;
+      }
     }
 
     // pack is combinational: check before the edge
