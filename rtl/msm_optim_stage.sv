@@ -55,48 +55,49 @@ module msm_optim_stage
   } rec_t;
 
   // record window, one entry per staged bag
-  logic [        ENTRIES-1:0]                 ent_valid_r;
-  logic [        ENTRIES-1:0][BAG_SLOT_W-1:0] ent_bag_r;
-  rec_t                                       ent_rec_r        [ENTRIES];
-  logic [        ENTRIES-1:0]                 ent_tgt_done_r;
-  logic [        ENTRIES-1:0]                 ent_tgt_poison_r;
-  logic [        ENTRIES-1:0]                 ent_st_done_r;
-  logic [        ENTRIES-1:0]                 ent_st_poison_r;
-  logic [               31:0]                 ent_state_r      [ENTRIES];
+  logic [ENTRIES-1:0]                 ent_valid_r;
+  logic [ENTRIES-1:0][BAG_SLOT_W-1:0] ent_bag_r;
+  rec_t                               ent_rec_r        [ENTRIES];
+  logic [ENTRIES-1:0]                 ent_tgt_done_r;
+  logic [ENTRIES-1:0]                 ent_tgt_poison_r;
+  logic [ENTRIES-1:0]                 ent_st_done_r;
+  logic [ENTRIES-1:0]                 ent_st_poison_r;
+  logic [       31:0]                 ent_state_r      [ENTRIES];
 
-  // bags in window order
-  logic                                       order_valid;
-  logic                                       order_ready;
-  logic [     BAG_SLOT_W-1:0]                 oldest;
-  logic [        ENTRY_W-1:0]                 head;
-  logic [     BAG_SLOT_W-1:0]                 load_dist;
-  logic                                       load;
-  // the ready output bounds the window, its fill level is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(ENTRIES+3):0]                 order_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [        ENTRY_W-1:0]                 load_entry;
+  // Window of staged bags. The records of a backward job carry consecutive
+  // bag numbers, so the next record is below the oldest bag plus ENTRIES
+  // exactly while the window has room, and the oldest bag and a count
+  // describe the window.
+  localparam int COUNT_W = $clog2(ENTRIES + 1);
 
-  assign head = oldest[ENTRY_W-1:0];
-  assign load_dist = i_rec.bag - oldest;
+  logic [BAG_SLOT_W-1:0] oldest_r;
+  logic [   COUNT_W-1:0] count_r;
+  logic                  window_valid;
+  logic [   ENTRY_W-1:0] head;
+  logic                  load;
+  logic [   ENTRY_W-1:0] load_entry;
+
+  assign window_valid = count_r != '0;
+  assign head = oldest_r[ENTRY_W-1:0];
   assign load_entry = i_rec.bag[ENTRY_W-1:0];
-  assign o_rec_ready = i_rst_n && order_ready && (!order_valid || load_dist < BAG_SLOT_W'(ENTRIES));
+  assign o_rec_ready = i_rst_n && count_r != COUNT_W'(ENTRIES);
   assign load = i_rec_valid && o_rec_ready;
 
-  msm_fifo #(
-      .WIDTH(BAG_SLOT_W),
-      .DEPTH(ENTRIES)
-  ) u_order (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(load),
-      .o_push_ready(order_ready),
-      .i_push_data (i_rec.bag),
-      .o_pop_valid (order_valid),
-      .i_pop_ready (i_retire),
-      .o_pop_data  (oldest),
-      .o_count     (order_count)
-  );
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else begin
+      count_r <= count_r + COUNT_W'(load) - COUNT_W'(i_retire);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load && !window_valid) begin
+      oldest_r <= i_rec.bag;
+    end else if (i_retire) begin
+      oldest_r <= oldest_r + 1'b1;
+    end
+  end
 
   // admission: the bag's record is in the window and its part not yet complete
   logic [ENTRY_W-1:0] on_entry;
@@ -242,12 +243,12 @@ module msm_optim_stage
   assign o_rd_data = rd_word[rd_bank_r];
 
   // head of the window
-  assign o_head_valid = order_valid && ent_tgt_done_r[head]
+  assign o_head_valid = window_valid && ent_tgt_done_r[head]
       && (i_optim == OPT_SGD || ent_st_done_r[head]);
   always_comb begin
     o_head            = '0;
     o_head.kind       = UPD_ROW;
-    o_head.bag        = oldest;
+    o_head.bag        = oldest_r;
     o_head.table_id   = ent_rec_r[head].table_id;
     o_head.uniq       = ent_rec_r[head].uniq;
     o_head.tier       = ent_rec_r[head].tier;
@@ -263,25 +264,43 @@ module msm_optim_stage
   assign o_head_st_poison = ent_st_poison_r[head];
 
 `ifndef SYNTHESIS
+  // the window holds consecutive bags, one entry each, and admits no record
+  // at or beyond the oldest bag plus ENTRIES
+  logic [BAG_SLOT_W-1:0] load_dist;
+
+  assign load_dist = i_rec.bag - oldest_r;
+
+  a_rec_consecutive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rec_valid && window_valid |-> load_dist == BAG_SLOT_W'(count_r));
+  a_admit_rec_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load && window_valid |-> load_dist < BAG_SLOT_W'(ENTRIES));
+  a_window_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    count_r <= COUNT_W'(ENTRIES) && 32'(count_r) == $countones(
+      ent_valid_r
+  ));
+
   logic [BAG_SLOT_W-1:0] on_dist;
   logic [BAG_SLOT_W-1:0] off_dist;
 
-  assign on_dist  = i_on_tb.bag - oldest;
-  assign off_dist = i_off_tb.bag - oldest;
+  assign on_dist  = i_on_tb.bag - oldest_r;
+  assign off_dist = i_off_tb.bag - oldest_r;
 
   a_admit_on_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    on_take |-> order_valid && on_dist < BAG_SLOT_W'(ENTRIES));
+    on_take |-> window_valid && on_dist < BAG_SLOT_W'(ENTRIES));
   a_admit_off_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    off_take |-> order_valid && off_dist < BAG_SLOT_W'(ENTRIES));
+    off_take |-> window_valid && off_dist < BAG_SLOT_W'(ENTRIES));
   a_load_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> !ent_valid_r[load_entry]);
   a_load_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> i_rec.kind == UPD_ROW);
   a_retire_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_retire |-> o_head_valid && ent_valid_r[head] && ent_bag_r[head] == oldest);
+    i_retire |-> o_head_valid && ent_valid_r[head] && ent_bag_r[head] == oldest_r);
   a_read_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> o_head_valid);
   a_on_no_state :
