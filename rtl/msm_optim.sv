@@ -79,6 +79,9 @@ module msm_optim
   logic                 rec_pop;
   logic                 upd_push_ready;
   logic [UPD_CNT_W-1:0] upd_count;
+  logic                 fifo_rec_valid;
+  logic                 fifo_rec_ready;
+  upd_t                 fifo_rec;
 
   assign o_upd_ready = upd_push_ready && i_rst_n;
 
@@ -91,10 +94,24 @@ module msm_optim
       .i_push_valid(i_upd_valid),
       .o_push_ready(upd_push_ready),
       .i_push_data (i_upd),
-      .o_pop_valid (rec_valid),
-      .i_pop_ready (rec_pop),
-      .o_pop_data  (rec),
+      .o_pop_valid (fifo_rec_valid),
+      .i_pop_ready (fifo_rec_ready),
+      .o_pop_data  (fifo_rec),
       .o_count     (upd_count)
+  );
+
+  // The slice keeps the admission compare of the staging off the FIFO's pop.
+  msm_skid #(
+      .WIDTH($bits(upd_t))
+  ) u_rec_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(fifo_rec_valid),
+      .o_ready(fifo_rec_ready),
+      .i_data (fifo_rec),
+      .o_valid(rec_valid),
+      .i_ready(rec_pop),
+      .o_data (rec)
   );
 
   // job records and completion; a job's end record waits until every bag
@@ -157,6 +174,68 @@ module msm_optim
   assign o_bwd_done_valid = done_r && i_rst_n;
   assign o_bwd_done_err   = done_err_r;
 
+  // The target and gradient streams enter through slices, so the ready to a
+  // reducer or the merger comes from a register and not from the staging's
+  // lookup of a beat's bag or from its head.
+  logic   on_valid;
+  logic   on_ready;
+  tbeat_t on_beat;
+  logic   on_slice_ready;
+  logic   off_valid;
+  logic   off_ready;
+  tbeat_t off_beat;
+  logic   off_slice_ready;
+
+  assign o_on_tb_ready  = on_slice_ready && i_rst_n;
+  assign o_off_tb_ready = off_slice_ready && i_rst_n;
+
+  msm_skid #(
+      .WIDTH($bits(tbeat_t))
+  ) u_on_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_on_tb_valid),
+      .o_ready(on_slice_ready),
+      .i_data (i_on_tb),
+      .o_valid(on_valid),
+      .i_ready(on_ready),
+      .o_data (on_beat)
+  );
+
+  msm_skid #(
+      .WIDTH($bits(tbeat_t))
+  ) u_off_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_off_tb_valid),
+      .o_ready(off_slice_ready),
+      .i_data (i_off_tb),
+      .o_valid(off_valid),
+      .i_ready(off_ready),
+      .o_data (off_beat)
+  );
+
+  // gradient slice
+  logic   gb_valid;
+  logic   gb_ready;
+  gbeat_t gb;
+  logic   gb_slice_ready;
+
+  assign o_gb_ready = gb_slice_ready && i_rst_n;
+
+  msm_skid #(
+      .WIDTH($bits(gbeat_t))
+  ) u_gb_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_gb_valid),
+      .o_ready(gb_slice_ready),
+      .i_data (i_gb),
+      .o_valid(gb_valid),
+      .i_ready(gb_ready),
+      .o_data (gb)
+  );
+
   // target staging
   logic              head_valid;
   upd_t              head;
@@ -175,12 +254,12 @@ module msm_optim
       .o_rec_ready      (stage_rec_ready),
       .i_rec            (rec),
       .i_optim          (job_r.optim),
-      .i_on_tb_valid    (i_on_tb_valid),
-      .o_on_tb_ready    (o_on_tb_ready),
-      .i_on_tb          (i_on_tb),
-      .i_off_tb_valid   (i_off_tb_valid),
-      .o_off_tb_ready   (o_off_tb_ready),
-      .i_off_tb         (i_off_tb),
+      .i_on_tb_valid    (on_valid),
+      .o_on_tb_ready    (on_ready),
+      .i_on_tb          (on_beat),
+      .i_off_tb_valid   (off_valid),
+      .o_off_tb_ready   (off_ready),
+      .i_off_tb         (off_beat),
       .o_head_valid     (head_valid),
       .o_head           (head),
       .o_head_state     (head_state),
@@ -188,7 +267,7 @@ module msm_optim
       .o_head_st_poison (head_st_poison),
       .i_retire         (gb_last),
       .i_rd_valid       (gb_take),
-      .i_rd_beat        (i_gb.beat),
+      .i_rd_beat        (gb.beat),
       .o_rd_data        (stage_rdata)
   );
 
@@ -202,20 +281,19 @@ module msm_optim
   err_t                  grad_err_r;
   err_t                  cause;
 
-  assign o_gb_ready = i_rst_n && head_valid && buf_used_r < BUF_CNT_W'(BUF_BEATS)
-      && bags_r < BAG_CNT_W'(BAGS);
-  assign gb_take = i_gb_valid && o_gb_ready;
-  assign gb_last = gb_take && i_gb.beat_last;
+  assign gb_ready = head_valid && buf_used_r < BUF_CNT_W'(BUF_BEATS) && bags_r < BAG_CNT_W'(BAGS);
+  assign gb_take = gb_valid && gb_ready;
+  assign gb_last = gb_take && gb.beat_last;
 
   // lanes at or past the row's length add nothing to the sum of squares
-  assign lanes_left = {1'b0, head.dim} - (DIM_W + 1)'({i_gb.beat, 4'd0});
+  assign lanes_left = {1'b0, head.dim} - (DIM_W + 1)'({gb.beat, 4'd0});
   assign lane_mask = lanes_left >= (DIM_W + 1)'(PART_LANES) ? '1
       : (PART_LANES'(1) << lanes_left[$clog2(
       PART_LANES
   )-1:0]) - 1'b1;
 
   always_comb begin
-    cause = grad_err_r | i_gb.err;
+    cause = grad_err_r | gb.err;
     if (head_tgt_poison) begin
       if (head.tier == TIER_ON) begin
         cause.ecc_uncorr = 1'b1;
@@ -237,7 +315,7 @@ module msm_optim
       if (gb_last) begin
         grad_err_r <= '0;
       end else if (gb_take) begin
-        grad_err_r <= grad_err_r | i_gb.err;
+        grad_err_r <= grad_err_r | gb.err;
       end
       buf_used_r <= buf_used_r + BUF_CNT_W'(gb_take) - BUF_CNT_W'(buf_freed);
       bags_r     <= bags_r + BAG_CNT_W'(gb_last) - BAG_CNT_W'(bag_freed);
@@ -268,9 +346,9 @@ module msm_optim
 
   always_ff @(posedge i_clk) begin
     if (gb_take) begin
-      pair_last_r  <= i_gb.beat_last;
-      pair_beat_r  <= i_gb.beat;
-      pair_grad_r  <= i_gb.data;
+      pair_last_r  <= gb.beat_last;
+      pair_beat_r  <= gb.beat;
+      pair_grad_r  <= gb.data;
       pair_mask_r  <= lane_mask;
       pair_rec_r   <= head;
       pair_state_r <= head_state;
@@ -449,12 +527,13 @@ module msm_optim
   );
 
   // no transfer and no event leaves while in reset
-  assign o_wr_valid    = wr_valid && i_rst_n;
-  assign o_tw_valid    = tw_valid && i_rst_n;
-  assign o_log_valid   = log_valid && i_rst_n;
+  assign o_wr_valid = wr_valid && i_rst_n;
+  assign o_tw_valid = tw_valid && i_rst_n;
+  assign o_log_valid = log_valid && i_rst_n;
   assign o_row_updated = row_updated && i_rst_n;
-  assign o_skip        = skip && i_rst_n;
-  assign o_idle        = upd_count == '0 && live_r == '0 && write_idle && update_idle && !done_r;
+  assign o_skip = skip && i_rst_n;
+  assign o_idle        = upd_count == '0 && !rec_valid && live_r == '0 && write_idle && update_idle
+      && !done_r;
 
 `ifndef SYNTHESIS
   // every bag of the window meets its gradient exactly once, in bag order
@@ -465,19 +544,19 @@ module msm_optim
     if (!i_rst_n) begin
       grad_open_r <= 1'b0;
     end else if (gb_take) begin
-      grad_open_r <= !i_gb.beat_last;
-      grad_bag_r  <= i_gb.bag;
+      grad_open_r <= !gb.beat_last;
+      grad_bag_r  <= gb.bag;
     end
   end
 
   a_pair_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) gb_take |-> i_gb.bag == head.bag);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gb_take |-> gb.bag == head.bag);
   a_pair_continue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    gb_take && grad_open_r |-> i_gb.bag == grad_bag_r);
+    gb_take && grad_open_r |-> gb.bag == grad_bag_r);
   a_pair_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    gb_take |-> i_gb.beat_last == (i_gb.beat == PBEAT_IDX_W'((head.dim - 1'b1) >> 4)));
+    gb_take |-> gb.beat_last == (gb.beat == PBEAT_IDX_W'((head.dim - 1'b1) >> 4)));
   a_buf_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) buf_used_r <= BUF_CNT_W'(BUF_BEATS));
   a_bags_bound :
