@@ -474,11 +474,20 @@ job record sets the tag, optimizer, learning rate and epsilon, and an end
 record completes the job once every bag has left and every write has
 completed.
 
+The two target streams, the gradient stream and the records leave their
+queue through register slices, so every ready that the optimizer drives to
+another unit comes from a register, and the staging's lookup of a beat's bag
+and its head stay inside the unit.
+
 The target staging (``msm_optim_stage``) has eight entries indexed by bag
 slot modulo 8, each holding a row of 256 FP32 values, the row's state word and
 the poison flags. A target or state beat of bag ``j`` is admitted only when
 ``(j - oldest) mod 64 < 8``, where ``oldest`` is the bag slot of the oldest
-bag record not yet retired. Admission by sequence number matters because the
+bag record not yet retired. The records of a backward job carry consecutive
+bag slots, so the staging keeps ``oldest`` and a count of staged bags in
+registers. A record enters while fewer than eight bags are staged, which is
+the same bound, and a beat is admitted only into the entry that holds its
+bag's record. Admission by sequence number matters because the
 two reducers run independently: a younger bag's target on one path could
 otherwise take the entry that an older bag's target on the other path needs,
 and the optimizer, working in bag order, would wait forever. The oldest bag
@@ -492,7 +501,11 @@ target slice travel together into a buffer between the passes, so a staging
 entry is free as soon as its bag has paired. The scalar step
 (``msm_optim_step``) then computes ``a'`` and ``m`` in 38 stages, accepting a
 bag every cycle, with a correctly rounded square root (``msm_fp32_sqrt``,
-radix 4, 14 stages) and division (``msm_fp32_div``, radix 4, 15 stages). The
+radix 4, 14 stages) and division (``msm_fp32_div``, radix 4, 15 stages). Only
+the state and the bag travel along the stages. The optimizer, learning rate
+and epsilon are read where they are used, because they are the job's own and
+cannot change while a bag of the job is in flight: the end record waits for
+every bag, and the next job record follows it. The
 second pass (``msm_optim_update``) reads the slices back, computes
 ``w - m * g`` on 16 lanes, converts to the row's format (``msm_fp_pack``) and
 assembles 512-bit lines with the row's strobes. The buffer between the passes
