@@ -24,9 +24,21 @@ module msm_row_locate
     output logic      [           SIDE_W-1:0] o_side
 );
 
-  localparam int HALF_W = INDEX_W / 2;
-  localparam int PART_W = HALF_W + STRIDE_W;
+  localparam int LOW_W = LINE_ADDR_W / 2;
+  localparam int HIGH_W = LINE_ADDR_W - LOW_W;
+  localparam int ROW_SLOTS = 3 * ((STRIDE_W + 3) / 3);
+  localparam int TREE_LEVELS = tree_levels(STRIDE_W + 1);
   localparam int TIER_END_W = LINE_ADDR_W + 1;
+
+  function automatic int tree_levels(input int rows);
+    int levels;
+    levels = 0;
+    while (rows > 2) begin
+      rows = 2 * (rows / 3) + rows % 3;
+      levels++;
+    end
+    return levels;
+  endfunction
 
   // stage 1: range compares
   logic                              s1_valid_r;
@@ -59,26 +71,27 @@ module msm_row_locate
   logic      [      ROW_LINES_W-1:0] s3_lines_r;
   logic                              s3_short_r;
 
-  // stage 4: partial products
+  // stage 4: base and partial products in carry-save form
   logic                              s4_valid_r;
   logic      [           SIDE_W-1:0] s4_side_r;
   logic                              s4_miss_r;
   tier_e                             s4_tier_r;
   fmt_e                              s4_fmt_r;
-  logic      [      LINE_ADDR_W-1:0] s4_base_r;
-  logic      [           PART_W-1:0] s4_prod_lo_r;
-  logic      [           PART_W-1:0] s4_prod_hi_r;
+  logic      [      LINE_ADDR_W-1:0] s4_sum_r;
+  logic      [      LINE_ADDR_W-1:0] s4_carry_r;
   logic      [      ROW_LINES_W-1:0] s4_lines_r;
   logic                              s4_short_r;
 
-  // stage 5: product
+  // stage 5: low half of the line address
   logic                              s5_valid_r;
   logic      [           SIDE_W-1:0] s5_side_r;
   logic                              s5_miss_r;
   tier_e                             s5_tier_r;
   fmt_e                              s5_fmt_r;
-  logic      [      LINE_ADDR_W-1:0] s5_base_r;
-  logic      [      LINE_ADDR_W-1:0] s5_prod_r;
+  logic      [            LOW_W-1:0] s5_line_low_r;
+  logic                              s5_line_cin_r;
+  logic      [           HIGH_W-1:0] s5_sum_high_r;
+  logic      [           HIGH_W-1:0] s5_carry_high_r;
   logic      [      ROW_LINES_W-1:0] s5_lines_r;
   logic                              s5_short_r;
 
@@ -115,7 +128,9 @@ module msm_row_locate
   logic      [      LINE_ADDR_W-1:0] s1_base;
   logic      [         STRIDE_W-1:0] s1_stride;
   logic      [          INDEX_W-1:0] s1_prev;
-  logic      [      LINE_ADDR_W-1:0] s5_prod;
+  logic      [      LINE_ADDR_W-1:0] s3_rows         [ROW_SLOTS];
+  logic      [      LINE_ADDR_W-1:0] s3_next_rows    [ROW_SLOTS];
+  logic      [              LOW_W:0] s4_line_low;
   logic      [                  7:0] s6_page_end;
   logic      [       TIER_END_W-1:0] s6_tier_end;
   logic                              s6_err;
@@ -155,7 +170,38 @@ module msm_row_locate
     end
   end
 
-  assign s5_prod = LINE_ADDR_W'(s4_prod_lo_r) + (LINE_ADDR_W'(s4_prod_hi_r) << HALF_W);
+  // The base takes the slot after the partial products. Slots past the live
+  // rows of a level hold zero, so each level compresses every group of three.
+  always_comb begin
+    for (int slot = 0; slot < ROW_SLOTS; slot++) begin
+      if (slot < STRIDE_W) begin
+        s3_rows[slot] = s3_stride_r[slot] ? LINE_ADDR_W'(s3_delta_r) << slot : '0;
+      end else if (slot == STRIDE_W) begin
+        s3_rows[slot] = s3_base_r;
+      end else begin
+        s3_rows[slot] = '0;
+      end
+    end
+    for (int level = 0; level < TREE_LEVELS; level++) begin
+      for (int group = 0; group < ROW_SLOTS / 3; group++) begin
+        logic [LINE_ADDR_W-1:0] x;
+        logic [LINE_ADDR_W-1:0] y;
+        logic [LINE_ADDR_W-1:0] z;
+        x = s3_rows[3*group];
+        y = s3_rows[3*group+1];
+        z = s3_rows[3*group+2];
+        s3_next_rows[2*group] = x ^ y ^ z;
+        s3_next_rows[2*group+1] = ((x & y) | (x & z) | (y & z)) << 1;
+      end
+      for (int slot = 2 * (ROW_SLOTS / 3); slot < ROW_SLOTS; slot++) begin
+        s3_next_rows[slot] = '0;
+      end
+      s3_rows = s3_next_rows;
+    end
+  end
+
+  // the carry-propagate add is split over two stages
+  assign s4_line_low = (LOW_W + 1)'(s4_sum_r[LOW_W-1:0]) + (LOW_W + 1)'(s4_carry_r[LOW_W-1:0]);
 
   // page and tier bounds
   assign s6_page_end = 8'(s6_line_r[5:0]) + 8'(s6_lines_r);
@@ -187,66 +233,67 @@ module msm_row_locate
 
   // datapath
   always_ff @(posedge i_clk) begin
-    s1_index_r   <= i_index;
-    s1_sel_r     <= i_sel;
-    s1_side_r    <= i_side;
-    s1_le_r      <= s0_le;
+    s1_index_r      <= i_index;
+    s1_sel_r        <= i_sel;
+    s1_side_r       <= i_side;
+    s1_le_r         <= s0_le;
 
-    s2_index_r   <= s1_index_r;
-    s2_side_r    <= s1_side_r;
-    s2_miss_r    <= s1_le_r == '0;
-    s2_tier_r    <= s1_tier;
-    s2_fmt_r     <= s1_fmt;
-    s2_base_r    <= s1_base;
-    s2_stride_r  <= s1_stride;
-    s2_prev_r    <= s1_prev;
-    s2_lines_r   <= row_lines(s1_fmt, s1_dim);
+    s2_index_r      <= s1_index_r;
+    s2_side_r       <= s1_side_r;
+    s2_miss_r       <= s1_le_r == '0;
+    s2_tier_r       <= s1_tier;
+    s2_fmt_r        <= s1_fmt;
+    s2_base_r       <= s1_base;
+    s2_stride_r     <= s1_stride;
+    s2_prev_r       <= s1_prev;
+    s2_lines_r      <= row_lines(s1_fmt, s1_dim);
 
-    s3_side_r    <= s2_side_r;
-    s3_miss_r    <= s2_miss_r;
-    s3_tier_r    <= s2_tier_r;
-    s3_fmt_r     <= s2_fmt_r;
-    s3_base_r    <= s2_base_r;
-    s3_stride_r  <= s2_stride_r;
-    s3_delta_r   <= s2_index_r + ~s2_prev_r;
-    s3_lines_r   <= s2_lines_r;
-    s3_short_r   <= s2_stride_r < STRIDE_W'(s2_lines_r);
+    s3_side_r       <= s2_side_r;
+    s3_miss_r       <= s2_miss_r;
+    s3_tier_r       <= s2_tier_r;
+    s3_fmt_r        <= s2_fmt_r;
+    s3_base_r       <= s2_base_r;
+    s3_stride_r     <= s2_stride_r;
+    s3_delta_r      <= s2_index_r + ~s2_prev_r;
+    s3_lines_r      <= s2_lines_r;
+    s3_short_r      <= s2_stride_r < STRIDE_W'(s2_lines_r);
 
-    s4_side_r    <= s3_side_r;
-    s4_miss_r    <= s3_miss_r;
-    s4_tier_r    <= s3_tier_r;
-    s4_fmt_r     <= s3_fmt_r;
-    s4_base_r    <= s3_base_r;
-    s4_prod_lo_r <= s3_delta_r[HALF_W-1:0] * s3_stride_r;
-    s4_prod_hi_r <= s3_delta_r[INDEX_W-1:HALF_W] * s3_stride_r;
-    s4_lines_r   <= s3_lines_r;
-    s4_short_r   <= s3_short_r;
+    s4_side_r       <= s3_side_r;
+    s4_miss_r       <= s3_miss_r;
+    s4_tier_r       <= s3_tier_r;
+    s4_fmt_r        <= s3_fmt_r;
+    s4_sum_r        <= s3_rows[0];
+    s4_carry_r      <= s3_rows[1];
+    s4_lines_r      <= s3_lines_r;
+    s4_short_r      <= s3_short_r;
 
-    s5_side_r    <= s4_side_r;
-    s5_miss_r    <= s4_miss_r;
-    s5_tier_r    <= s4_tier_r;
-    s5_fmt_r     <= s4_fmt_r;
-    s5_base_r    <= s4_base_r;
-    s5_prod_r    <= s5_prod;
-    s5_lines_r   <= s4_lines_r;
-    s5_short_r   <= s4_short_r;
+    s5_side_r       <= s4_side_r;
+    s5_miss_r       <= s4_miss_r;
+    s5_tier_r       <= s4_tier_r;
+    s5_fmt_r        <= s4_fmt_r;
+    s5_line_low_r   <= s4_line_low[LOW_W-1:0];
+    s5_line_cin_r   <= s4_line_low[LOW_W];
+    s5_sum_high_r   <= s4_sum_r[LINE_ADDR_W-1:LOW_W];
+    s5_carry_high_r <= s4_carry_r[LINE_ADDR_W-1:LOW_W];
+    s5_lines_r      <= s4_lines_r;
+    s5_short_r      <= s4_short_r;
 
-    s6_side_r    <= s5_side_r;
-    s6_miss_r    <= s5_miss_r;
-    s6_tier_r    <= s5_tier_r;
-    s6_fmt_r     <= s5_fmt_r;
-    s6_line_r    <= s5_base_r + s5_prod_r;
-    s6_lines_r   <= s5_lines_r;
-    s6_short_r   <= s5_short_r;
+    s6_side_r       <= s5_side_r;
+    s6_miss_r       <= s5_miss_r;
+    s6_tier_r       <= s5_tier_r;
+    s6_fmt_r        <= s5_fmt_r;
+    s6_line_r       <= {s5_sum_high_r + s5_carry_high_r + HIGH_W'(s5_line_cin_r), s5_line_low_r};
+    s6_lines_r      <= s5_lines_r;
+    s6_short_r      <= s5_short_r;
 
-    s7_side_r    <= s6_side_r;
-    s7_err_r     <= s6_err;
-    s7_tier_r    <= s6_tier_r;
-    s7_fmt_r     <= s6_fmt_r;
-    s7_line_r    <= s6_line_r;
-    s7_lines_r   <= s6_lines_r;
-    s7_miss_r    <= s6_miss_r;
-    s7_short_r   <= s6_short_r && !s6_miss_r;
+    s7_side_r       <= s6_side_r;
+    s7_err_r        <= s6_err;
+    s7_tier_r       <= s6_tier_r;
+    s7_fmt_r        <= s6_fmt_r;
+    s7_line_r       <= s6_line_r;
+    s7_lines_r      <= s6_lines_r;
+    s7_miss_r       <= s6_miss_r;
+    s7_short_r      <= s6_short_r && !s6_miss_r;
   end
 
   assign o_valid = s7_valid_r;
