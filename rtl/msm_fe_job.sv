@@ -90,6 +90,7 @@ module msm_fe_job
 );
 
   localparam int CHK_PIPE = 2;
+  localparam int TABLES_LOW_W = (NUM_T_W + 1) / 2;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -114,6 +115,8 @@ module msm_fe_job
   logic                        run_r;
   job_desc_t                   job_r;
   logic      [  VEC_CNT_W-1:0] vectors_r;
+  logic      [  VEC_CNT_W-1:0] vec_low_r;
+  logic      [  VEC_CNT_W-1:0] vec_high_r;
   logic                        walk_r;
   logic                        half_r;
   logic      [            1:0] half_busy_r;
@@ -386,13 +389,16 @@ module msm_fe_job
     if (state_r == ST_IDLE && i_job_valid) begin
       job_r <= i_job;
     end
+    // the vector count is formed over two cycles, split by the table count's halves
     if (state_r == ST_DECIDE) begin
       req_line_r <= job_r.tlist_addr[ADDR_W-1:6];
-      vectors_r  <= VEC_CNT_W'(job_r.batch * job_r.tables);
+      vec_low_r  <= VEC_CNT_W'(job_r.batch * job_r.tables[TABLES_LOW_W-1:0]);
+      vec_high_r <= VEC_CNT_W'(job_r.batch * job_r.tables[NUM_T_W-1:TABLES_LOW_W]);
     end else if (o_req_valid && i_req_ready) begin
       req_line_r <= req_line_r + (ADDR_W - 6)'(burst);
     end
     if (state_r == ST_RESULT) begin
+      vectors_r   <= vec_low_r + (vec_high_r << TABLES_LOW_W);
       err_r       <= '0;
       log_table_r <= '0;
       if (!tables_ok) begin
