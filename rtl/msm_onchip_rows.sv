@@ -66,6 +66,8 @@ module msm_onchip_rows
   logic       [      PTR_W-1:0] alloc_ptr_r;
   logic       [      PTR_W-1:0] grant_ptr_r;
   logic       [      PTR_W-1:0] head_ptr_r;
+  logic       [  ROB_DEPTH-1:0] head_hot_r;
+  logic                         rob_empty_r;
   logic       [      PTR_W-1:0] used;
   logic                         rob_full_r;
   logic       [      PTR_W-1:0] ungranted;
@@ -258,7 +260,9 @@ module msm_onchip_rows
       alloc_ptr_r <= '0;
       grant_ptr_r <= '0;
       head_ptr_r  <= '0;
+      head_hot_r  <= ROB_DEPTH'(1);
       rob_full_r  <= 1'b0;
+      rob_empty_r <= 1'b1;
       lo_req_r    <= '0;
       hi_req_r    <= '0;
       lo_done_r   <= '0;
@@ -282,10 +286,12 @@ module msm_onchip_rows
       grant_ptr_r <= grant_ptr_r + PTR_W'(advance);
       if (rd_issue) begin
         head_ptr_r <= head_ptr_r + 1'b1;
+        head_hot_r <= {head_hot_r[ROB_DEPTH-2:0], head_hot_r[ROB_DEPTH-1]};
       end
       // full is kept in a flop so that the row ready does not wait on the
       // pointer difference, whose head pointer has a wide fan-out
-      rob_full_r <= !rd_issue && (rob_full_r || (alloc && used == PTR_W'(ROB_DEPTH - 1)));
+      rob_full_r  <= !rd_issue && (rob_full_r || (alloc && used == PTR_W'(ROB_DEPTH - 1)));
+      rob_empty_r <= !alloc && (rob_empty_r || (rd_issue && used == PTR_W'(1)));
     end
   end
 
@@ -341,8 +347,10 @@ module msm_onchip_rows
       .i_wdata({i_hi_uncorr, i_hi_data})
   );
 
-  // head read; a read starts only when the output queue has room for it
-  assign head_ready    = used != '0 && lo_done_r[head_idx] && hi_done_r[head_idx];
+  // Head read; a read starts only when the output queue has room for it. The
+  // head entry is picked by a one-hot copy of the head pointer, because the
+  // binary one drives every read address and would slow the read issue.
+  assign head_ready    = !rob_empty_r && (head_hot_r & lo_done_r & hi_done_r) != '0;
   assign pop           = o_rb_valid && i_rb_ready;
   assign occ_after_pop = occ_r - 2'(pop);
   assign rd_issue      = head_ready && (occ_after_pop + 2'(rd_pend_r)) < 2'd2;
@@ -384,7 +392,7 @@ module msm_onchip_rows
 
   assign o_rb_valid = occ_r != '0;
   assign o_rb       = out_head_r;
-  assign o_idle     = !row_valid_r && used == '0 && !rd_pend_r && occ_r == '0;
+  assign o_idle     = !row_valid_r && rob_empty_r && !rd_pend_r && occ_r == '0;
 
 `ifndef SYNTHESIS
   a_row_lines :
@@ -404,6 +412,10 @@ module msm_onchip_rows
     used <= PTR_W'(ROB_DEPTH) && ungranted <= used);
   a_rob_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rob_full_r == (used == PTR_W'(ROB_DEPTH)));
+  a_rob_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rob_empty_r == (used == '0));
+  a_head_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_hot_r == ROB_DEPTH'(1) << head_idx);
   a_occ_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_r + 2'(rd_pend_r) <= 2'd2);
   a_grant_banks :
