@@ -524,6 +524,35 @@ module msm_fe_bwd_disp
   a_close_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_close_valid |-> grads_r[o_close.bag] == o_close.rows_off);
+
+  // causes of a made bag, and Adagrad state lines shared by consecutive rows of a table
+  logic                   state_seen_r;
+  logic [LINE_ADDR_W-1:0] state_line_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_seen_r <= 1'b0;
+    end else if (o_rec_ready && i_rec.kind inside {BR_JOB, BR_TABLE}) begin
+      state_seen_r <= 1'b0;
+    end else if (upd_fire && i_rec.kind == BR_BAG) begin
+      state_seen_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (upd_fire && i_rec.kind == BR_BAG) begin
+      state_line_r <= rec_bag.state_line;
+    end
+  end
+
+  c_skip_ref_bad :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) elem_take && elem_bad);
+  c_skip_ref_csr_resp :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) elem_take && elem_err);
+  c_state_line_shared :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    upd_fire && i_rec.kind == BR_BAG && job_r.optim == OPT_ADAGRAD && state_seen_r
+      && rec_bag.state_line == state_line_r);
 `endif
 
 endmodule

@@ -571,6 +571,27 @@ module msm_fe_bwd_walk
   a_lanes_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(row_valid && mpipe_valid_r[LOCATE_LAT-1]) && (!row_valid || row_side.kind == E_ROW));
+
+  // row checks of a row with references, and long rows
+  logic row_checked;
+
+  assign row_checked = loc_valid && loc_side.kind == E_ROW && !out_zero;
+
+  c_skip_csr_resp :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) row_checked && out_cause.csr_resp);
+  c_skip_bag_bad :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) row_checked && out_cause.bag_bad);
+  c_skip_row_order :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) row_checked && out_cause.row_order);
+  c_skip_row_addr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) row_checked && out_cause.row_addr);
+  c_skip_target_fmt :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) row_checked && out_cause.target_fmt);
+  c_skip_stride_short :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) row_checked && out_cause.stride_short);
+  c_refs_1024 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    r_run_valid_r && !r_end_r && r_count_r >= REF_CNT_W'(1024));
 `endif
 
 endmodule

@@ -504,6 +504,12 @@ module msm_optim
   assert property (@(posedge i_clk)
     !i_rst_n |-> !o_upd_ready && !o_on_tb_ready && !o_off_tb_ready && !o_gb_ready && !o_wr_valid
       && !o_tw_valid && !o_bwd_done_valid && !o_log_valid);
+
+  // read causes of a bag, taken with its last gradient beat
+  c_skip_row_resp :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) gb_last && cause.row_resp);
+  c_skip_ecc_uncorr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) gb_last && cause.ecc_uncorr);
 `endif
 
 endmodule

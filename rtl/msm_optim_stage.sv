@@ -313,6 +313,14 @@ module msm_optim_stage
     i_rec_valid && !o_rec_ready |=> i_rec_valid && $stable(
       i_rec
   ));
+
+  // window full, a beat of a later bag held on either reducer
+  c_full_on_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    &ent_valid_r && i_on_tb_valid && on_dist >= BAG_SLOT_W'(ENTRIES));
+  c_full_off_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    &ent_valid_r && i_off_tb_valid && off_dist >= BAG_SLOT_W'(ENTRIES));
 `endif
 
 endmodule

@@ -370,6 +370,9 @@ module msm_optim_write
     o_tw_valid && !i_tw_ready |=> o_tw_valid && $stable(
       o_tw
   ));
+
+  c_wr_resp :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |errq_push);
 `endif
 
 endmodule
