@@ -4,7 +4,7 @@
 
 COV_DIR      := dv/coverage
 COV_BUILD    ?= $(BUILD)/cov
-COV_JOBS     ?= 4
+COV_JOBS     ?= 3
 COV_MIN      ?= 90
 COV_RANDOM_SEEDS ?= 2 3 4
 COV_VFLAGS   := --coverage-line --coverage-user
@@ -25,7 +25,23 @@ COV_RDE      := $(COV_BUILD)/rde/Vtb_rde
 COV_REGS     := $(COV_BUILD)/regs/Vtb_regs
 COV_FPU      := $(COV_BUILD)/fpu/obj/Vfpu_tb_top
 COV_FPU_VEC  := $(COV_BUILD)/fpu/vectors_s$(FPU_SEED)_r$(FPU_RANDOM).txt
-COV_BINS     := $(COV_TB) $(COV_LANDING) $(COV_ONCHIP) $(COV_SCHED) $(COV_RDE) $(COV_REGS) $(COV_FPU) $(COV_FPU_VEC)
+COV_STATUS   := $(COV_BUILD)/status/Vtb_status
+COV_FE       := $(COV_BUILD)/fe/Vtb_fe
+COV_REDUCER  := $(COV_BUILD)/reducer/Vtb_reducer
+COV_OPTIM    := $(COV_BUILD)/optim/Vtb_optim_top
+COV_FPU_OPT  := $(COV_BUILD)/fpu/opt_obj/Vopt_tb_top
+
+# the optimizer's step vectors, fewer than fpu-opt-test draws, since their
+# edge cases lead every file and the random ones only repeat the same paths
+COV_OPT_RANDOM  ?= 100000
+COV_OPT_STEPS   ?= 20000
+COV_OPT_VECTORS := $(call FPU_OPT_FILE,sqrt,$(COV_OPT_RANDOM)) $(call FPU_OPT_FILE,div,$(COV_OPT_RANDOM)) \
+                   $(call FPU_OPT_FILE,pack,$(COV_OPT_RANDOM)) $(call FPU_OPT_FILE,step,$(COV_OPT_STEPS))
+COV_OPT_ARGS     = --sqrt $(word 1,$(COV_OPT_VECTORS)) --div $(word 2,$(COV_OPT_VECTORS)) \
+                   --pack $(word 3,$(COV_OPT_VECTORS)) --step $(word 4,$(COV_OPT_VECTORS))
+
+COV_BINS     := $(COV_TB) $(COV_LANDING) $(COV_ONCHIP) $(COV_SCHED) $(COV_RDE) $(COV_REGS) $(COV_FPU) $(COV_FPU_VEC) \
+                $(COV_STATUS) $(COV_FE) $(COV_REDUCER) $(COV_OPTIM) $(COV_FPU_OPT) $(COV_OPT_VECTORS)
 
 .PHONY: coverage cov-build cov-build-units cov-run cov-report
 
@@ -75,6 +91,35 @@ $(COV_REGS): $(REGS_RTL) $(REGS_DIR)/tb_regs.sv
 	verilator $(REGS_VFLAGS) $(COV_VFLAGS) -Mdir $(COV_BUILD)/regs -o Vtb_regs $(REGS_RTL) $(REGS_DIR)/tb_regs.sv \
 		> $(COV_BUILD)/regs/build.log 2>&1 || { tail -20 $(COV_BUILD)/regs/build.log; exit 1; }
 
+$(COV_STATUS): $(STATUS_RTL) $(REGS_DIR)/tb_status.sv
+	@mkdir -p $(COV_BUILD)/status
+	verilator $(STATUS_VFLAGS) $(COV_VFLAGS) -Mdir $(COV_BUILD)/status -o Vtb_status $(STATUS_RTL) $(REGS_DIR)/tb_status.sv \
+		> $(COV_BUILD)/status/build.log 2>&1 || { tail -20 $(COV_BUILD)/status/build.log; exit 1; }
+
+$(COV_FE): $(FE_RTL) $(FE_DIR)/tb_fe.sv
+	@mkdir -p $(COV_BUILD)/fe
+	verilator $(FE_VFLAGS) $(COV_VFLAGS) -Mdir $(COV_BUILD)/fe -o Vtb_fe $(FE_RTL) $(FE_DIR)/tb_fe.sv \
+		> $(COV_BUILD)/fe/build.log 2>&1 || { tail -20 $(COV_BUILD)/fe/build.log; exit 1; }
+
+$(COV_REDUCER): $(REDUCER_RTL) $(REDUCER_DIR)/tb_reducer.sv
+	@mkdir -p $(COV_BUILD)/reducer
+	verilator $(REDUCER_VFLAGS) $(COV_VFLAGS) -Mdir $(COV_BUILD)/reducer -o Vtb_reducer $(REDUCER_RTL) \
+		$(REDUCER_DIR)/tb_reducer.sv > $(COV_BUILD)/reducer/build.log 2>&1 \
+		|| { tail -20 $(COV_BUILD)/reducer/build.log; exit 1; }
+
+$(COV_OPTIM): $(OPTIM_RTL) $(OPTIM_DIR)/tb_optim_top.sv $(OPTIM_DIR)/tb_optim.cpp
+	@mkdir -p $(COV_BUILD)/optim
+	verilator $(OPTIM_VFLAGS) $(COV_VFLAGS) -j 1 -Mdir $(COV_BUILD)/optim \
+		$(OPTIM_RTL) $(OPTIM_DIR)/tb_optim_top.sv $(abspath $(OPTIM_DIR)/tb_optim.cpp) \
+		> $(COV_BUILD)/optim/build.log 2>&1 || { tail -30 $(COV_BUILD)/optim/build.log; exit 1; }
+
+$(COV_FPU_OPT): $(FPU_OPT_RTL) $(FPU_DIR)/opt_tb.cpp
+	@mkdir -p $(COV_BUILD)/fpu
+	verilator --cc --exe --build -j 1 --assert --x-assign unique --x-initial unique $(COV_VFLAGS) \
+		--top-module opt_tb_top -Mdir $(COV_BUILD)/fpu/opt_obj \
+		$(FPU_OPT_RTL) $(abspath $(FPU_DIR)/opt_tb.cpp) > $(COV_BUILD)/fpu/opt_build.log 2>&1 \
+		|| { tail -40 $(COV_BUILD)/fpu/opt_build.log; exit 1; }
+
 $(COV_FPU): $(FPU_RTL) $(FPU_DIR)/fpu_tb.cpp
 	@mkdir -p $(COV_BUILD)/fpu
 	verilator --cc --exe --build -j 1 --assert --x-assign unique --x-initial unique $(COV_VFLAGS) \
@@ -105,9 +150,20 @@ $(COV_BUILD)/runs.txt: $(COV_BINS)
 	   for seed in $(RDE_SEEDS); do \
 	     echo "rde.$$seed $(COV_RDE) +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2"; done; \
 	   for seed in $(REGS_SEEDS); do \
-	     echo "regs.$$seed $(COV_REGS) +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2"; done; \
+	     echo "regs.$$seed $(COV_REGS) +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2"; \
+	     echo "status.$$seed $(COV_STATUS) +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2"; done; \
+	   for seed in $(FE_SEEDS); do \
+	     echo "fe.$$seed $(COV_FE) +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2"; done; \
+	   echo "fe.perf.7 $(COV_FE) +perf +seed=7 +verilator+seed+7 +verilator+rand+reset+2"; \
+	   echo "fe.perf_one_ref.8 $(COV_FE) +perf +kmax=1 +slotlat=150 +seed=8 +verilator+seed+8 +verilator+rand+reset+2"; \
+	   for seed in $(REDUCER_SEEDS); do \
+	     echo "reducer.$$seed $(COV_REDUCER) +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2"; done; \
+	   for seed in $(OPTIM_SEEDS); do \
+	     echo "optim.$$seed $(COV_OPTIM) +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2"; done; \
 	   echo "fpu.plain.$(FPU_SEED) $(COV_FPU) $(COV_FPU_VEC) +verilator+rand+reset+2 +verilator+seed+$(FPU_SEED)"; \
 	   echo "fpu.stall.$(FPU_SEED) $(COV_FPU) $(COV_FPU_VEC) --stall --seed $(FPU_SEED) +verilator+rand+reset+2 +verilator+seed+$(FPU_SEED)"; \
+	   echo "fpu_opt.plain.$(FPU_SEED) $(COV_FPU_OPT) $(COV_OPT_ARGS) +verilator+rand+reset+2 +verilator+seed+$(FPU_SEED)"; \
+	   echo "fpu_opt.stall.$(FPU_SEED) $(COV_FPU_OPT) $(COV_OPT_ARGS) --stall --seed $(FPU_SEED) +verilator+rand+reset+2 +verilator+seed+$(FPU_SEED)"; \
 	 } > $@
 
 # a run that fails its own checks still counts, because dv-test and the unit

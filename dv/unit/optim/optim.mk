@@ -6,15 +6,16 @@ OPTIM_RTL   := rtl/msm_pkg.sv $(wildcard rtl/common/*.sv) $(wildcard rtl/macros/
                rtl/msm_fp32_div.sv rtl/msm_optim_step.sv rtl/msm_recip_rom.sv rtl/msm_optim_stage.sv \
                rtl/msm_optim_sumsq.sv rtl/msm_optim_update.sv rtl/msm_optim_write.sv rtl/msm_optim.sv
 OPTIM_BIN   := $(OPTIM_BUILD)/Vtb_optim_top
+# the reference rounds every operation in binary32, so no contraction into fused multiply-adds
+OPTIM_VFLAGS := --cc --exe --build --assert --x-assign unique --x-initial unique -O2 \
+               -Wno-fatal -Wno-lint -Wno-style -Irtl --top-module tb_optim_top -CFLAGS "-O2 -ffp-contract=off"
 
 .PHONY: optim-test
 
-# the reference rounds every operation in binary32, so no contraction into fused multiply-adds
 $(OPTIM_BIN): $(OPTIM_RTL) $(OPTIM_DIR)/tb_optim_top.sv $(OPTIM_DIR)/tb_optim.cpp $(OPTIM_DIR)/optim.mk
 	mkdir -p $(OPTIM_BUILD)
-	verilator --cc --exe --build -j $(DV_JOBS) --assert --x-assign unique --x-initial unique -O2 \
-	  -Wno-fatal -Wno-lint -Wno-style -Irtl --top-module tb_optim_top -Mdir $(OPTIM_BUILD) \
-	  -CFLAGS "-O2 -ffp-contract=off" $(OPTIM_RTL) $(OPTIM_DIR)/tb_optim_top.sv $(OPTIM_DIR)/tb_optim.cpp \
+	verilator $(OPTIM_VFLAGS) -j $(DV_JOBS) -Mdir $(OPTIM_BUILD) \
+	  $(OPTIM_RTL) $(OPTIM_DIR)/tb_optim_top.sv $(OPTIM_DIR)/tb_optim.cpp \
 	  >$(OPTIM_BUILD)/build.log 2>&1 || (tail -30 $(OPTIM_BUILD)/build.log; exit 1)
 
 optim-test: $(OPTIM_BIN)

@@ -228,6 +228,9 @@ class Bench {
   }
   ~Bench() {
     top_->final();
+#if VM_COVERAGE
+    top_->contextp()->coveragep()->write();
+#endif
     delete top_;
   }
 
