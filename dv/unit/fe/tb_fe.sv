@@ -631,6 +631,62 @@ module tb_fe;
     exp_upd.push_back('{job: jn, rec: job_upd(UPD_END, jd)});
   endtask
 
+  // One table of 20,000 unique rows, all but a few without references. The walk passes
+  // over a row a cycle, so the row and offset fetches run more chunks ahead of it than the
+  // element queues hold, and each array's chunker must hold its request.
+  task automatic add_long_walk(int tag);
+    int        with_refs[7] = '{0, 7, 150, 151, 225, 5000, 19999};
+    job_t      j;
+    job_desc_t jd;
+    longint    tlist;
+    longint    offs;
+    longint    refs;
+    longint    rows;
+    longint    grad;
+    longint    state;
+    int        jn;
+    int        uniq;
+    int        total;
+    int        next;
+    uniq = 20000;
+    tlist = alloc(64, 64);
+    jd = '0;
+    jd.tag = JOB_TAG_W'(tag);
+    jd.kind = JOB_BWD;
+    jd.optim = OPT_SGD;
+    jd.gfmt = GFMT_FP32;
+    jd.tables = NUM_T_W'(1);
+    jd.tlist_addr = ADDR_W'(tlist);
+    j = '{default: '0};
+    j.desc = jd;
+    j.bwd = 1'b1;
+    jobs.push_back(j);
+    jn = jobs.size() - 1;
+    exp_upd.push_back('{job: jn, rec: job_upd(UPD_JOB, jd)});
+    offs  = alloc(4 * (uniq + 1), 4);
+    rows  = alloc(4 * uniq, 4);
+    refs  = alloc(4 * 2 * 7 + 4, 4);
+    grad  = alloc(64 * 4 * 32, 64 * 4);
+    state = alloc(4 * 300, 4);
+    total = 0;
+    next  = 0;
+    for (int u = 0; u < uniq; u++) begin
+      wr32(offs + 4 * u, 32'(total));
+      wr32(rows + 4 * u, 32'(u));
+      if (next < 7 && u == with_refs[next]) begin
+        for (int i = 0; i < 1 + next % 2; i++) begin
+          wr32(refs + 4 * (total + i), 32'($urandom_range(0, 31)));
+        end
+        total += 1 + next % 2;
+        next++;
+      end
+    end
+    wr32(offs + 4 * uniq, 32'(total));
+    write_bdesc(tlist, 1, 0, uniq, offs, refs, 0, rows, grad, 32, 4, state);
+    expect_table(jn, jd, 0, 1, 0, uniq, offs, refs, 0, rows, grad, 32, 4, state);
+    exp_upd.push_back('{job: jn, rec: job_upd(UPD_END, jd)});
+  endtask
+
   // tables 0 to 7 for backward jobs: ranges on both tiers and every target fault;
   // tables 200 and 201 off-chip for forward jobs
   task automatic make_map();
@@ -1103,6 +1159,7 @@ module tb_fe;
       add_backward(tags++, OPT_SGD, GFMT_BF16, tlist_a, 4, 4, 0, 2);
       add_backward(tags++, OPT_SGD, GFMT_FP32, tlist_b, 60, 3, 2, 0);
       add_forward(tags++, 4);
+      add_long_walk(tags++);
     end
     foreach (jobs[k]) ring.push_back(jobs[k].desc);
 
