@@ -321,8 +321,9 @@ Unit tests
      - ten jobs, forward and backward mixed (SGD and Adagrad, FP32 and BF16
        gradients, tables on both tiers with every target fault, row order
        faults, decreasing offsets, error responses on array lines, a bad
-       gradient layout) on seeds 1 to 4, then two rate runs at 400 cycles of
-       host latency, one with one reference a row
+       gradient layout), and a backward table of 20,000 unique rows of which
+       seven have references, on seeds 1 to 4, then two rate runs at 400
+       cycles of host latency, one with one reference a row
      - every row, close record, update record, job record and log entry
        against expectations built from the memory and map contents, the
        skip pulses and idle. In the rate runs the rows must leave in at most
@@ -446,8 +447,8 @@ because it makes the instrumented top-level model several times larger.
      - Runs
    * - top level, reduced size
      - every test of ``make dv-test`` except the five performance runs, on
-       seed 1 (the directed, cover, ECC, job-overlap, review and backward
-       tests), and the ten random tests on seeds 2 to 4
+       seed 1 (the directed, cover, ECC, job-overlap, review, feature and
+       backward tests), and the ten random tests also on seeds 2 to 4
    * - landing buffer
      - 16 KB and 64 KB, seeds 1 to 3
    * - on-chip tier
@@ -457,20 +458,30 @@ because it makes the instrumented top-level model several times larger.
    * - read engine
      - read port at the 64 KB landing buffer and the write channels of both
        ports, seeds 1 and 2
-   * - register block
-     - register port alone, seeds 1 to 3
+   * - register block, status unit
+     - register port alone and status window alone, seeds 1 to 3
+   * - front end
+     - seeds 1 to 4 and the two rate runs of ``make fe-test``
+   * - reducer
+     - seeds 1 to 3
+   * - optimizer
+     - seeds 1 to 3
    * - FP32 lanes
      - SoftFloat vectors, with and without stalls
+   * - square root, divider, pack and optimizer step
+     - SoftFloat vectors, 100,000 random ones of each unit after its
+       directed ones and 20,000 steps (``COV_OPT_RANDOM``,
+       ``COV_OPT_STEPS``), with and without stalls
 
 The top-level model is built at the reduced size (``NUM_BANKS`` 2,
 ``LANDING_BYTES`` 16,384, with the testbench told the same sizes), because
 the instrumented full-size model takes too long to compile. Its C++ is split
 into small files and functions (``--output-split``,
-``--output-split-cfuncs``) and compiled with four jobs. The reduced size has
-the same logic with fewer tier banks and a smaller landing buffer. Five runs
-(``sched_settings`` on seed 1, and ``random_bf16_sum`` and
-``random_bf16_one_copy`` on seeds 2 and 4) need more tier lines than the
-reduced tier has. Each stops placing rows with a test construction error
+``--output-split-cfuncs``) and compiled with ``COV_JOBS`` jobs (3 by
+default). The reduced size has the same logic with fewer tier banks and a
+smaller landing buffer. Some runs need more tier lines than the reduced tier
+has (``sched_settings`` on seed 1 and ``random_bf16_sum`` on seeds 1 and 3
+in the last run). Each stops placing rows with a test construction error
 (tier full), and the load writes beyond the tier that follow are refused, so
 the run fails, but its counts still go into the merge. The read engine's ID
 pool of 128 cannot run dry at the reduced size, since the landing buffer has
@@ -481,16 +492,11 @@ The instrumented top-level build takes its RTL from ``rtl/msm_top.f`` and its
 C++ sources and flags from ``dv/tb/tests.mk``, so it includes the units of the
 backward path, the backward tests and the table ports' write channels as they
 stand. The run list is read from the built testbench, so every backward test
-but ``perf_backward`` runs in it. The on-chip tier, scheduler and read engine
-testbenches bring their backward cases along. The unit testbenches of the
-front end, reducer, optimizer and status unit, and the optimizer's step
-vectors (``fpu-opt-test``), are not built for coverage, so ``msm_optim``, its
-step units and the front end's backward walk are counted only as far as the
-top-level runs reach them. No coverage run has been made on this RTL. Every
-backward test passed once on seed 1 at the reduced size, and six of them
-(``backward_formats``, ``backward_staging``, ``backward_one_beat_rows``,
-``backward_reset`` and the two random streams) are part of ``make
-dv-test-reduced``.
+but ``perf_backward`` runs in it (20 of the 21, the two random streams also
+on seeds 2 to 4), and so does every test added to the testbench later. The
+unit testbenches are built from the file lists and flags of their own make
+targets with the coverage options added, and the optimizer and step-vector
+benches write their counts when they end, as the FP32 lane bench does.
 
 Every source line and decision arm under ``rtl/`` counts, folded over
 instances. A line is covered when a statement block on it ran. Verilator
@@ -510,9 +516,14 @@ softfloatpy, so the Python packages that ``.ci/run`` installs into
 Results
 -------
 
-The figures below are from ``make coverage COV_JOBS=2`` on the RTL of
-commit e293a90, 137 runs in all, before the backward path was added. They
-say nothing of its units.
+The figures below are from ``make coverage COV_JOBS=3`` on the RTL of
+commit aeb701e (release 1.0 with the training backward path and its cover
+properties), 197 runs in all (159 top-level runs and 38 unit runs). Every unit testbench run
+and every top-level run passed except the three tier-full runs named above.
+On the shared machine a run from an empty build folder took 41 minutes
+(2,464 s), about 17 of them building the instrumented testbenches (the
+top-level model 10), and a run that reused those builds took 19 minutes
+(1,157 s).
 
 .. list-table::
    :header-rows: 1
@@ -524,16 +535,21 @@ say nothing of its units.
      - Make target
    * - lines of ``rtl/``, top level at reduced size and unit testbenches
      - 90%
-     - 100.0% (3,095 of 3,095)
+     - 100.0% (4,392 of 4,392)
      - ``make coverage``
    * - branches of ``rtl/``, same runs
      - 90%
-     - 100.0% (1,245 of 1,245)
+     - 100.0% (1,787 of 1,787)
      - ``make coverage``
    * - cover properties reached
      - all
-     - 23 of 23
+     - 44 of 44
      - ``make coverage``
+
+Every file is at 100.0% of its lines and branches. Seven files have no line
+or branch point, because they hold only declarations, continuous
+assignments and instances: the two packages, ``msm_fe_bwd``, ``msm_regs``,
+``msm_landing_span``, ``msm_onchip_enc`` and ``msm_onchip_dec``.
 
 Exclusions
 ----------
@@ -553,9 +569,12 @@ Exclusions
      - Constant functions evaluated at elaboration. Verilator folds them, so
        their counters never run.
    * - ``default`` arms of the state machines in ``msm_fe_job``,
-       ``msm_fe_offs``, ``msm_output`` (memory-mode assembly),
-       ``msm_regs_access`` (register reads) and ``msm_sched_hist`` (walk)
-     - The state register is reset and only ever takes named states.
+       ``msm_fe_offs``, ``msm_fe_bwd_tables`` (backward table list),
+       ``msm_fe_bwd_walk`` (backward walk), ``msm_output`` (memory-mode
+       assembly), ``msm_regs_access`` (register reads) and
+       ``msm_sched_hist`` (walk)
+     - The state register is reset and only ever takes named states. The
+       four states of ``msm_fe_bwd_tables`` fill its two-bit register.
    * - ``msm_sched_hist``, saturation of the 18-bit prediction
      - The walk adds at most eight bags of each table inside a horizon of at
        most 2,046 lines, and then one last bag of at most 32,767 lines, far
@@ -564,11 +583,20 @@ Exclusions
        full with a read in flight
      - A read is issued only when the buffer has room for it after the pop,
        so that state never occurs.
+   * - ``msm_fe_chunk``, the unaligned chunk room (``ALIGN`` = 0)
+     - Both instances, the unique-row and offsets chunkers of
+       ``msm_fe_bwd_tables``, keep ``ALIGN`` at 1, so the unaligned arm is
+       not part of the design. The excluded line also holds the aligned
+       arm, which the tests reach.
+   * - ``msm_fp32_sqrt``, first root digit 1
+     - A nonzero operand is normalized, so the leading pair of radicand bits
+       is 4 to 15 and the first digit is 2 or 3. Zero takes the special path
+       with a pair of 0.
 
 Uncovered code
 --------------
 
-Every line and branch outside the exclusions is covered. Two corners are
+Every line and branch outside the exclusions is covered. Three corners are
 reached only by directed tests written for them:
 
 .. list-table::
@@ -586,6 +614,11 @@ reached only by directed tests written for them:
        write or a status write of the same cycle
      - ``cover_register_overlap``, whose register port sends a read zero to
        three cycles after a write of the same register
+   * - ``msm_fe_chunk``, a unique-row or offsets request held because the
+       element queue behind it is full
+     - the last job of ``make fe-test`` on every seed, one table of 20,000
+       unique rows of which seven have references. The walk passes over a
+       row a cycle, so the 1,024-element chunks run more than 16 ahead of it.
 
 Cover properties
 ----------------
@@ -593,7 +626,8 @@ Cover properties
 The cover properties sit in the assertion sections at the end of the RTL
 modules. Each marks a corner case of the requirements or a state of the
 machinery behind one, and ``make coverage`` fails when one of them is not
-reached. The last column names the testbenches that reach it.
+reached. The last column names the testbenches that reach it in the run
+of the Results above.
 
 .. list-table::
    :header-rows: 1
@@ -613,6 +647,9 @@ reached. The last column names the testbenches that reach it.
      - top level
    * - ``msm_merger.c_slots_full``
      - all 64 bag slots hold a closed bag that has not been released
+     - top level
+   * - ``msm_merger.c_backward``
+     - the last gradient beat of a clean backward bag leaves the merger
      - top level
    * - ``msm_landing_issue.c_eighth_waiter``
      - a row joins an in-flight landing slot as its eighth waiter
@@ -677,30 +714,85 @@ reached. The last column names the testbenches that reach it.
      - a scrub candidate, between its read and the queue, is dropped because
        a load write hit its line
      - top level, on-chip tier
-
-The backward path added six cover properties. No coverage run has included
-them yet, so it is not known which testbenches reach them.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 36 64
-
-   * - Cover property
-     - Reached when
-   * - ``msm_merger.c_backward``
-     - the last gradient beat of a clean backward bag leaves the merger
    * - ``msm_onchip_turns.c_held``
      - a write of a line waits because a read-modify-write of that line is
        open
+     - on-chip tier
    * - ``msm_onchip_update.c_rmw_lost``
      - an optimizer read-modify-write drops strobed bytes of an
        uncorrectable word
+     - on-chip tier
    * - ``msm_rde_wr.c_id_pool_empty``
-     - the write-ID free list of a port is empty
+     - the write-ID free list of a table port is empty
+     - read engine
    * - ``msm_rde_wr.c_b_error``
      - a write response with an error is passed on
+     - top level, read engine
    * - ``msm_rde_wr.c_w_before_aw``
      - a W beat is taken before the address of its burst
+     - top level, read engine
+   * - ``msm_fe_bwd_walk.c_refs_1024``
+     - a backward row of 1,024 or more references goes to dispatch
+     - top level, front end
+   * - ``msm_fe_bwd_disp.c_state_line_shared``
+     - an Adagrad row reads the same state line as the row before it in its
+       table
+     - top level, front end
+   * - ``msm_optim_stage.c_full_on_held``
+     - the staging holds eight bags while a beat of a later bag waits on
+       the on-chip reducer
+     - top level, optimizer
+   * - ``msm_optim_stage.c_full_off_held``
+     - the same on the off-chip reducer
+     - top level, optimizer
+
+Each skip cause of a backward row has a cover property where the cause is
+set. The row checks are covered in ``msm_fe_bwd_walk`` for a row with
+references, the reference causes in ``msm_fe_bwd_disp`` as a reference is
+taken, the read causes in ``msm_optim`` with the bag's last gradient beat,
+and ``wr_resp`` in ``msm_optim_write`` as a failed response is queued for
+the log.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Cover property
+     - Cause
+     - Reached in
+   * - ``msm_fe_bwd_walk.c_skip_csr_resp``
+     - ``csr_resp`` of the row's own entries
+     - top level, front end
+   * - ``msm_fe_bwd_walk.c_skip_bag_bad``
+     - ``bag_bad``
+     - top level, front end
+   * - ``msm_fe_bwd_walk.c_skip_row_order``
+     - ``row_order``
+     - top level, front end
+   * - ``msm_fe_bwd_walk.c_skip_row_addr``
+     - ``row_addr``
+     - top level, front end
+   * - ``msm_fe_bwd_walk.c_skip_target_fmt``
+     - ``target_fmt``
+     - top level, front end
+   * - ``msm_fe_bwd_walk.c_skip_stride_short``
+     - ``stride_short``
+     - top level, front end
+   * - ``msm_fe_bwd_disp.c_skip_ref_bad``
+     - ``ref_bad``
+     - top level, front end
+   * - ``msm_fe_bwd_disp.c_skip_ref_csr_resp``
+     - ``csr_resp`` of a reference or factor
+     - top level, front end
+   * - ``msm_optim.c_skip_row_resp``
+     - ``row_resp`` of the target, state line or a gradient row
+     - top level, optimizer
+   * - ``msm_optim.c_skip_ecc_uncorr``
+     - ``ecc_uncorr`` of an on-chip target
+     - top level, optimizer
+   * - ``msm_optim_write.c_wr_resp``
+     - ``wr_resp``
+     - top level, optimizer
 
 A cover property that a planned test will reach can be listed in the
 exclusion file as ``cover:NAME`` with the test named in its reason. The report
