@@ -228,6 +228,8 @@ module msm_rde_wr
 `ifndef SYNTHESIS
   localparam int LEN_RING = 8;
   localparam int LEN_PTR_W = $clog2(LEN_RING);
+  localparam int OWN_BOUND = MAX_ROW_LINES + 8;
+  localparam int OWN_W = $clog2(OWN_BOUND + 2);
 
   logic [       IDS-1:0] outstanding_r;
   logic [       IDS-1:0] aw_sent_r;
@@ -241,6 +243,11 @@ module msm_rde_wr
   logic [           7:0] w_bursts_r;
   logic                  w_accept;
   logic [FREE_CNT_W-1:0] outstanding_count;
+  logic [       IDS-1:0] w_done_r;
+  logic [      ID_W-1:0] ring_id_r         [LEN_RING];
+  logic [     OWN_W-1:0] own_r             [     IDS];
+  logic                  own_excused;
+  logic                  own_ok;
 
   // ids between allocation and response, burst lengths in data order, and bursts done per channel
   assign w_accept = m_axi_wvalid && m_axi_wready;
@@ -249,6 +256,7 @@ module msm_rde_wr
     if (!i_rst_n) begin
       outstanding_r <= '0;
       aw_sent_r     <= '0;
+      w_done_r      <= '0;
       ring_wr_r     <= '0;
       ring_rd_r     <= '0;
       ring_count_r  <= '0;
@@ -266,19 +274,48 @@ module msm_rde_wr
       if (alloc) begin
         outstanding_r[free_id] <= 1'b1;
         aw_sent_r[free_id]     <= 1'b0;
+        w_done_r[free_id]      <= 1'b0;
         len_r[free_id]         <= aw_in.len;
         ring_len_r[ring_wr_r]  <= aw_in.len;
+        ring_id_r[ring_wr_r]   <= free_id;
         ring_wr_r              <= ring_wr_r + 1'b1;
       end
       if (w_accept) begin
         w_count_r <= m_axi_wlast ? '0 : w_count_r + 1'b1;
         if (m_axi_wlast) begin
-          ring_rd_r  <= ring_rd_r + 1'b1;
-          w_bursts_r <= w_bursts_r + 1'b1;
+          w_done_r[ring_id_r[ring_rd_r]] <= 1'b1;
+          ring_rd_r                      <= ring_rd_r + 1'b1;
+          w_bursts_r                     <= w_bursts_r + 1'b1;
         end
       end
       ring_count_r <= ring_count_r + (LEN_PTR_W + 1)'(alloc)
                     - (LEN_PTR_W + 1)'(w_accept && m_axi_wlast);
+    end
+  end
+
+  // Cycles that an id spends in the port's own hands: out, with its address
+  // or data not yet on the bus, while no channel is stalled by the memory and
+  // no beat of the burst under way is missing at the input.
+  assign own_excused = (m_axi_awvalid && !m_axi_awready) || (m_axi_wvalid && !m_axi_wready)
+                    || (!first && !i_wr_valid);
+
+  always_ff @(posedge i_clk) begin
+    for (int id = 0; id < IDS; id++) begin
+      if (!i_rst_n || (alloc && free_id == ID_W'(id))) begin
+        own_r[id] <= '0;
+      end else if (outstanding_r[id] && !(aw_sent_r[id] && w_done_r[id]) && !own_excused
+                   && own_r[id] != OWN_W'(OWN_BOUND + 1)) begin
+        own_r[id] <= own_r[id] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    own_ok = 1'b1;
+    for (int id = 0; id < IDS; id++) begin
+      if (own_r[id] > OWN_W'(OWN_BOUND)) begin
+        own_ok = 1'b0;
+      end
     end
   end
 
@@ -333,6 +370,16 @@ module msm_rde_wr
   a_free_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     init_done_r |-> free_count + outstanding_count == FREE_CNT_W'(IDS));
+  a_wr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr_valid && !o_wr_ready |=> i_wr_valid && $stable(
+      i_wr
+  ));
+  a_idle_home :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_idle |-> outstanding_r == '0 && (!init_done_r || free_count == FREE_CNT_W'(IDS)));
+  a_id_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) own_ok);
 
   c_id_pool_empty :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) init_done_r && !free_valid);
