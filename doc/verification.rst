@@ -735,6 +735,18 @@ checker bound into the unit testbench, so simulation checks them too.
      - k-induction, Bitwuzla
      - write-ID pool and W framing of one table port at four IDs
      - unbounded
+   * - ``rde.wpair``
+     - k-induction, Bitwuzla
+     - write-ID pools of both table ports inside the read engine, with the
+       engine's steering of write beats, at four IDs per port
+     - unbounded
+   * - ``rde.wlive``
+     - k-induction (depth 22), Bitwuzla
+     - every write ID back within 13 cycles and each port idle with its
+       whole pool free 9 cycles after its last beat, with both ports at four
+       IDs, bursts of up to four beats and a memory that answers within
+       bounds
+     - unbounded
    * - ``merger.slots``
      - k-induction, Bitwuzla
      - merger slots, partial beats and credits at four slots
@@ -770,10 +782,12 @@ checker bound into the unit testbench, so simulation checks them too.
      - credits still held in quiet cycle 23 of the last drain phase, and in
        cycle 19 of a drain from reset (outside CI)
      - reachability
-   * - ``rde.cover``, ``rde.wcover``, ``merger.cover``, ``landing.cover``
+   * - ``rde.cover``, ``rde.wcover``, ``rde.wpcover``, ``rde.wlcover``,
+       ``merger.cover``, ``landing.cover``
      - cover
      - the wrappers reach full pools, full slots and waiters, every write ID
-       out, a response out of order and an ID reused at once
+       out, a response out of order, an ID reused at once, both write pools
+       empty together and one ID number out on both ports
      - reachability
 
 Read engine ID pool
@@ -792,22 +806,111 @@ and every beat carries its row's landing slot and line.
 Read engine write IDs
 ---------------------
 
-``rde.wpool`` builds the write side of one table port (``msm_rde_wr``) with
-``IDS`` = 4. The optimizer sends bursts of 1 to 16 beats inside a 4 KB page,
-framed by first and last flags and held until taken. AW and W are ready at
-will, and the memory answers a burst only once its address and all its
-data are in, in any order across IDs, holding a response until it is taken.
-It is proved that an ID leaves the free list only while no burst holds it,
-that each allocation gets exactly one AW with the burst's length, that W
-beats follow allocation order with ``wlast`` on each burst's final beat, that
-every response puts its own ID back on the free list in the same cycle, that
-the free count equals the pool size less the IDs handed out, and that
-``bready`` stays high once out of reset. Helper invariants on the free list,
-the address and data skids and the beats still to come make the 1-induction
-hold. ``rde.wcover`` reaches all four IDs out with their addresses sent, a
-response for ID 3 while ID 0 is outstanding, and ID 0 handed out again in
-the cycle after its response. On commit ``ea31766``, ``make prove-rde``
-proved ``rde.wpool`` in 2 s and reached every cover of ``rde.wcover`` in 3 s.
+The write-ID proofs share one checker (``msm_rde_wr_check``), which is bound
+to a write side (``msm_rde_wr``) and holds the shadow state of its IDs, its
+properties and the helper invariants of the induction. The memory answers a
+burst only once its address and all its data are in, in any order across
+IDs, and holds a response until it is taken. AW and W are ready at will.
+
+``rde.wpool`` builds one write side with ``IDS`` = 4. The optimizer sends
+bursts of 1 to 16 beats inside a 4 KB page, framed by first and last flags
+and held until taken. It is proved that an ID leaves the free list only
+while no burst holds it, that each allocation gets exactly one AW with the
+burst's length, that W beats follow allocation order with ``wlast`` on each
+burst's final beat, that every response puts its own ID back on the free
+list in the same cycle, that the free count equals the pool size less the
+IDs handed out, that an idle port has no ID out and, once filled, its whole
+pool free, and that ``bready`` stays high once out of reset. Helper
+invariants on the free list, the address and data skids and the beats
+still to come make the 1-induction hold. ``rde.wcover`` reaches all four IDs
+out with their addresses sent, a response for ID 3 while ID 0 is
+outstanding, and ID 0 handed out again in the cycle after its response.
+
+``rde.wpool`` covers one write side alone, with its input assumed. It does
+not cover the engine's input skid and the steering of a burst's later beats
+to the port of its first beat, the wiring of the two write sides to their
+ports, or whether an ID ever comes back. ``rde.wpair`` therefore builds the
+read engine itself (``msm_rde``) with its read side idle, which shares
+nothing with the write side but the idle flag, and sets ``IDS`` = 4 on both
+write sides. The engine instances both with the same module and the same
+default parameter, so the proof has the arrangement of the design at a
+smaller pool. The optimizer's framing and holding are now assumed at the
+engine's input, and the checker proves them at the input of each write
+side, together with every property of ``rde.wpool`` on each port and that
+every beat goes to the port of its burst and to that port only. Helper
+invariants tie the engine's input skid to the input stream and the burst
+under way. ``rde.wpcover`` reaches both pools empty at once, ID 1 handed out
+on port 0 while port 1 holds its own ID 1, and a burst to port 1 right
+after the last beat of a burst to port 0.
+
+``rde.wlive`` proves that every ID comes back, on the same build, with
+bounds on the environment: a waiting AW or W is taken within one stalled
+cycle, the memory answers a burst within four cycles of its address and
+data being in, the optimizer leaves gaps of at most one cycle inside a
+burst, and bursts have up to four beats. Under these bounds every ID taken
+from either pool is back within 13 cycles, and 9 cycles after the last beat
+offered to a port, that port is idle with its pool full. The properties
+that ``rde.wpair`` proves are assumptions here, and k-induction of depth 22
+proves the two bounds. Data, strobes and burst info reach no control state
+of the write side, so this task leaves them free, which keeps the model
+small. The task also proves that no ID is held for more than the burst
+limit plus 8 cycles of the port's own, that is cycles in which no channel
+is stalled by the memory, no beat of the burst under way is missing at the
+input and the ID still waits for its address or data to go out. The
+assertion in the RTL uses the same bound with ``MAX_ROW_LINES`` as the
+burst limit. ``rde.wlcover`` reaches, under the same bounds, an ID held for
+13 cycles, a port still busy in quiet cycle 8 and both pools empty at once,
+so both bounds are tight and the bounds on the environment leave the pools
+reachable in full.
+
+Each property is also a concurrent assertion in ``msm_rde_wr``, which the
+read engine's unit test and every top-level test run:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Property
+     - Proof
+     - Simulation
+   * - an ID leaves the free list only while no burst holds it
+     - ``f_alloc_free``
+     - ``a_id_free``
+   * - one AW per allocation, with the burst's length
+     - ``f_aw_once``
+     - ``a_aw_once``
+   * - W in allocation order, ``wlast`` on the final beat
+     - ``f_w_last``
+     - ``a_w_beats``
+   * - a response returns its own ID at once
+     - ``f_return``
+     - ``a_id_return``, ``a_b_known_id``
+   * - free count plus IDs out equals the pool
+     - ``f_free_count``
+     - ``a_free_count``
+   * - ``bready`` high once out of reset
+     - ``f_bready``
+     - ``a_bready``
+   * - an idle port has its pool home
+     - ``f_idle``
+     - ``a_idle_home``
+   * - framing and holding at each write side's input
+     - ``f_wr_framing``, ``f_wr_stable``
+     - ``a_first_flag``, ``a_last_flag``, ``a_burst_lines``, ``a_wr_stable``
+   * - an ID is held at most the burst limit plus 8 cycles of the port's own
+     - ``f_own``
+     - ``a_id_back``
+
+The bounded return of ``f_age`` and ``f_drain`` rests on the bounds of the
+environment, which a random test does not keep, so simulation checks it in
+the form of ``a_id_back``, which holds in any environment. The steering
+property ``f_steer`` has no assertion of its own, because the unit test
+checks the data of every W beat against the bursts sent to its port.
+
+On commit ``07cad5b``, at one job, ``make prove`` proved ``rde.wpool`` in
+3 s, ``rde.wpair`` in 13 s and ``rde.wlive`` in 70 s, and reached every
+cover of ``rde.wcover`` in 3 s, of ``rde.wpcover`` in 15 s and of
+``rde.wlcover`` in 24 s.
 
 Bag merger
 ----------
@@ -991,13 +1094,40 @@ proofs, and ``prove-rde-fault``, ``prove-merger-fault`` and
 ``prove-landing-fault`` plant the fault and show the failing trace of the
 bounded task.
 
-The write-ID pool has a planted fault that is not yet a row of the mutant
-table. ``make prove-rde-wr-fault`` makes a write response put back the ID at
-the head of the free list instead of its own (``free_id`` in place of
-``b_id`` in ``free_push_id``), so that ID is handed out twice while the other
-is lost. The bounded task ``rde.wbmc`` (24 cycles from reset, not part of
-``make prove``) must fail on it, and on commit ``ea31766`` it failed
-``f_return`` in step 8.
+The write IDs have three planted faults. ``make prove-rde-wr-fault`` plants
+each in its own copy and shows the failing trace of a bounded task, which is
+not part of ``make prove``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 20 20
+
+   * - Row
+     - Fault
+     - Bounded task
+     - Fails
+   * - none
+     - a write response puts back the ID at the head of the free list
+       instead of its own (``free_id`` for ``b_id`` in ``free_push_id``), so
+       that ID is handed out twice while the other is lost
+     - ``rde.wbmc``, 24 cycles
+     - ``f_return``, step 8
+   * - ``p07``
+     - port 1's write side takes its response IDs from port 0
+       (``m_axi0_bid`` for ``m_axi1_bid`` in ``msm_rde``), so it frees IDs
+       that are still out
+     - ``rde.wpbmc``, 24 cycles
+     - ``u_check1.f_return``, step 8
+   * - ``p08``
+     - a burst under way waits for a free ID before its later beats
+       (``&& free_valid`` added to the ready of a later beat)
+     - ``rde.wlbmc``, 32 cycles
+     - ``u_check0.f_age``, step 24
+
+The single-port tasks cannot see ``p07``, which lies in the engine's
+wiring, and every safety property holds under ``p08``: ``rde.wpair`` still
+proves with it, and only the bounded return fails. In the mutant runner,
+``p07`` fails ``prove-rde-wpair`` and ``p08`` fails ``prove-rde-wlive``.
 
 The drain phases at the reduced pool have a fault of their own, which is not
 a row of the mutant table. ``make prove-landing-drain-fault`` plants it in a
@@ -1027,7 +1157,8 @@ of a fixed list that changes it. The first set (``m01`` to ``m30``) is drawn
 in proportion to each unit's lines. The second set (``m31`` to ``m60``, and
 ``m61`` for a row whose line left with a refactoring) gives fixed shares to
 the units the first set left thin. Rows ``m62`` to ``m64`` are restored rows,
-not draws, and ``p01`` to ``p04`` are the planted proof faults.
+not draws, and ``p01`` to ``p04``, ``p07`` and ``p08`` are the planted proof
+faults.
 
 ``make mutants`` runs every row, in CI as well, and ends with the number of
 rows killed, proved equivalent, waived and open. A row of the top-level tests
@@ -1092,6 +1223,12 @@ out of CI (``ci`` set to ``no``), and an open row fails the run.
      - 2
      - 0
      -
+
+``p07`` and ``p08`` joined the table after the run above and were run alone
+(``scripts/mutants.py run --only p07 p08 --record`` on ``07cad5b``). Both
+were killed, ``p07`` by ``prove-rde-wpair`` in 46 s and ``p08`` by
+``prove-rde-wlive`` in 171 s, so the table now holds 67 rows, 58 of them
+killed.
 
 Restored rows
 -------------
