@@ -1126,8 +1126,12 @@ not part of ``make prove``:
 
 The single-port tasks cannot see ``p07``, which lies in the engine's
 wiring, and every safety property holds under ``p08``: ``rde.wpair`` still
-proves with it, and only the bounded return fails. In the mutant runner,
-``p07`` fails ``prove-rde-wpair`` and ``p08`` fails ``prove-rde-wlive``.
+proves with it, and only the bounded return fails. ``p07`` and ``p08`` were
+run alone by the mutant runner (``scripts/mutants.py run --only p07 p08
+--record`` on ``07cad5b``), which killed ``p07`` in ``prove-rde-wpair`` in
+46 s and ``p08`` in ``prove-rde-wlive`` in 171 s. On the same commit,
+``make prove-rde-wr-fault`` showed the three failing traces of the table in
+48 s.
 
 The drain phases at the reduced pool have a fault of their own, which is not
 a row of the mutant table. ``make prove-landing-drain-fault`` plants it in a
@@ -1157,8 +1161,7 @@ of a fixed list that changes it. The first set (``m01`` to ``m30``) is drawn
 in proportion to each unit's lines. The second set (``m31`` to ``m60``, and
 ``m61`` for a row whose line left with a refactoring) gives fixed shares to
 the units the first set left thin. Rows ``m62`` to ``m64`` are restored rows,
-not draws, and ``p01`` to ``p04``, ``p07`` and ``p08`` are the planted proof
-faults.
+not draws, and ``p01`` to ``p04`` are the planted proof faults.
 
 ``make mutants`` runs every row, in CI as well, and ends with the number of
 rows killed, proved equivalent, waived and open. A row of the top-level tests
@@ -1223,12 +1226,6 @@ out of CI (``ci`` set to ``no``), and an open row fails the run.
      - 2
      - 0
      -
-
-``p07`` and ``p08`` joined the table after the run above and were run alone
-(``scripts/mutants.py run --only p07 p08 --record`` on ``07cad5b``). Both
-were killed, ``p07`` by ``prove-rde-wpair`` in 46 s and ``p08`` by
-``prove-rde-wlive`` in 171 s, so the table now holds 67 rows, 58 of them
-killed.
 
 Restored rows
 -------------

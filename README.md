@@ -123,9 +123,9 @@ tests in the event-driven simulator as well as in Verilator.
 Outside CI, and run by their own targets: the performance runs on seeds 2
 and 3 (`make perf`; CI runs seed 1 inside `make test`), line and branch
 coverage (`make coverage`), the failing traces of the planted proof faults
-(`make prove-rde-fault`, `make prove-rde-wr-fault`, `make prove-merger-fault`,
+(`make prove-rde-fault`, `make prove-merger-fault`,
 `make prove-landing-fault`; the faults themselves run in CI as mutant rows p01
-to p04, p07 and p08), the landing buffer's
+to p04), the landing buffer's
 drain-bound tasks, whose induction does not finish
 (`make prove PROVE_TASKS="landing.step landing.drain"`), the drain bound at a
 reduced credit pool and its planted fault (`make prove-landing-drain`,
@@ -312,11 +312,8 @@ is the next step. Until then:
   gradient exactly once and in bag order with targets from both reducers in
   any interleaving, and that the staging never admits a bag at or beyond the
   oldest unretired bag plus eight. Both are concurrent assertions in
-  `msm_optim` and checked by simulation only. The write-ID pools of both
-  table ports are proved inside the read engine at four IDs each
-  (`rde.wpair`), and every write ID is proved back within 13 cycles when
-  the memory answers within bounds and bursts have up to four beats
-  (`rde.wlive`).
+  `msm_optim` and checked by simulation only. The write-ID pool is proved
+  for one table port at four IDs (`rde.wpool`).
 - No mutant has been drawn over the lines the backward path added or
   changed. Six rows of the table follow their lines through those changes
   with the same faults.
