@@ -31,35 +31,35 @@ module msm_rde_pair_formal
   defparam u_dut.u_wr1.IDS = IDS;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                  rd_ready;
-  logic [  TBL_ID_W-1:0] arid      [TBL_PORTS];
-  logic [    ADDR_W-1:0] araddr    [TBL_PORTS];
-  logic [           7:0] arlen     [TBL_PORTS];
-  logic [           2:0] arsize    [TBL_PORTS];
-  logic [           1:0] arburst   [TBL_PORTS];
-  logic [ TBL_PORTS-1:0] arvalid;
-  logic [ TBL_PORTS-1:0] rready;
-  logic [ TBL_PORTS-1:0] beat_valid;
-  lbeat_t                beat      [TBL_PORTS];
-  logic [ TBL_PORTS-1:0] id_ret;
-  logic [ TBL_PORTS-1:0] wr_done;
-  logic [ TBL_PORTS-1:0] wr_err;
-  logic [ WR_INFO_W-1:0] wr_info   [TBL_PORTS];
-  logic [           9:0] latency;
-  logic                  idle;
-  logic [    ADDR_W-1:0] awaddr    [TBL_PORTS];
-  logic [           2:0] awsize    [TBL_PORTS];
-  logic [           1:0] awburst   [TBL_PORTS];
-  logic [AXI_DATA_W-1:0] wdata     [TBL_PORTS];
-  logic [AXI_STRB_W-1:0] wstrb     [TBL_PORTS];
+  logic                    rd_ready;
+  logic   [  TBL_ID_W-1:0] arid       [TBL_PORTS];
+  logic   [    ADDR_W-1:0] araddr     [TBL_PORTS];
+  logic   [           7:0] arlen      [TBL_PORTS];
+  logic   [           2:0] arsize     [TBL_PORTS];
+  logic   [           1:0] arburst    [TBL_PORTS];
+  logic   [ TBL_PORTS-1:0] arvalid;
+  logic   [ TBL_PORTS-1:0] rready;
+  logic   [ TBL_PORTS-1:0] beat_valid;
+  lbeat_t                  beat       [TBL_PORTS];
+  logic   [ TBL_PORTS-1:0] id_ret;
+  logic   [ TBL_PORTS-1:0] wr_done;
+  logic   [ TBL_PORTS-1:0] wr_err;
+  logic   [ WR_INFO_W-1:0] wr_info    [TBL_PORTS];
+  logic   [           9:0] latency;
+  logic                    idle;
+  logic   [    ADDR_W-1:0] awaddr     [TBL_PORTS];
+  logic   [           2:0] awsize     [TBL_PORTS];
+  logic   [           1:0] awburst    [TBL_PORTS];
+  logic   [AXI_DATA_W-1:0] wdata      [TBL_PORTS];
+  logic   [AXI_STRB_W-1:0] wstrb      [TBL_PORTS];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                  wr_ready;
-  logic [ TBL_WID_W-1:0] awid      [TBL_PORTS];
-  logic [           7:0] awlen     [TBL_PORTS];
-  logic [ TBL_PORTS-1:0] awvalid;
-  logic [ TBL_PORTS-1:0] wlast;
-  logic [ TBL_PORTS-1:0] wvalid;
-  logic [ TBL_PORTS-1:0] bready;
+  logic                    wr_ready;
+  logic   [ TBL_WID_W-1:0] awid       [TBL_PORTS];
+  logic   [           7:0] awlen      [TBL_PORTS];
+  logic   [ TBL_PORTS-1:0] awvalid;
+  logic   [ TBL_PORTS-1:0] wlast;
+  logic   [ TBL_PORTS-1:0] wvalid;
+  logic   [ TBL_PORTS-1:0] bready;
 
   // The read side shares nothing with the write side but the idle flag, so it
   // is held idle.
@@ -153,11 +153,11 @@ module msm_rde_pair_formal
 
   // Optimizer: bursts of 1 to 16 beats inside a page, flagged first and last,
   // a beat held until taken. Only a first beat names the port.
-  logic                   accept;
-  logic [ROW_LINES_W-1:0] in_left_r;
-  logic                   wr_held_r;
-  wbeat_t                 wr_held_data_r;
-  logic [      GAP_W-1:0] gap_r;
+  logic                     accept;
+  logic   [ROW_LINES_W-1:0] in_left_r;
+  logic                     wr_held_r;
+  wbeat_t                   wr_held_data_r;
+  logic   [      GAP_W-1:0] gap_r;
 
   assign accept = i_wr_valid && wr_ready;
 
@@ -199,8 +199,11 @@ module msm_rde_pair_formal
   e_wr_framing :
   assume property (@(posedge i_clk) !i_wr_valid || framed(i_wr, in_left_r));
   e_wr_stable :
-  assume property (@(posedge i_clk)
-    !wr_held_r || (i_wr_valid && held_part(i_wr) == held_part(wr_held_data_r)));
+  assume property (@(posedge i_clk) !wr_held_r || (i_wr_valid && held_part(
+      i_wr
+  ) == held_part(
+      wr_held_data_r
+  )));
 
   // Beats out of the engine's input skid, and the burst under way there. A
   // burst's port is the one its first beat names.
@@ -233,23 +236,25 @@ module msm_rde_pair_formal
 
   // the skid holds the next beats of the input stream, and only the port of the
   // burst under way is inside a burst
-  logic                   ok_h_stream;
-  logic                   ok_h_ports;
-  logic                   ok_h_held;
-  logic [ROW_LINES_W-1:0] skid_left1;
-  logic [ROW_LINES_W-1:0] skid_left2;
-  wbeat_t                 skid_out;
-  wbeat_t                 skid_spare;
+  logic                     ok_h_stream;
+  logic                     ok_h_ports;
+  logic                     ok_h_held;
+  logic   [ROW_LINES_W-1:0] skid_left1;
+  logic   [ROW_LINES_W-1:0] skid_left2;
+  wbeat_t                   skid_out;
+  wbeat_t                   skid_spare;
 
-  assign skid_out   = wbeat_t'(u_dut.u_wr_skid.out_data_r);
+  assign skid_out = wbeat_t'(u_dut.u_wr_skid.out_data_r);
   assign skid_spare = wbeat_t'(u_dut.u_wr_skid.spare_data_r);
   assign skid_left1 = u_dut.u_wr_skid.out_valid_r ? after(skid_out, out_left_r) : out_left_r;
   assign skid_left2 = u_dut.u_wr_skid.spare_valid_r ? after(skid_spare, skid_left1) : skid_left1;
 
   assign ok_h_stream = (!u_dut.u_wr_skid.spare_valid_r || u_dut.u_wr_skid.out_valid_r)
-      && (!u_dut.u_wr_skid.out_valid_r || framed(skid_out, out_left_r))
-      && (!u_dut.u_wr_skid.spare_valid_r || framed(skid_spare, skid_left1))
-      && in_left_r == skid_left2;
+      && (!u_dut.u_wr_skid.out_valid_r || framed(
+      skid_out, out_left_r
+  )) && (!u_dut.u_wr_skid.spare_valid_r || framed(
+      skid_spare, skid_left1
+  )) && in_left_r == skid_left2;
 
   assign ok_h_ports = u_dut.wr_port_r == out_port_r
       && u_dut.u_wr0.left_r == (out_port_r ? '0 : out_left_r)
@@ -258,14 +263,16 @@ module msm_rde_pair_formal
       && u_dut.u_wr0.init_id_r == u_dut.u_wr1.init_id_r
       && (u_dut.u_wr0.init_done_r || out_left_r == '0);
 
-  assign ok_h_held = (!u_check0.wr_held_r
-                      || (u_dut.u_wr_skid.out_valid_r
-                          && held_part(skid_out) == held_part(u_check0.wr_held_data_r)
-                          && !(skid_out.first ? skid_out.port : out_port_r)))
-      && (!u_check1.wr_held_r
-          || (u_dut.u_wr_skid.out_valid_r
-              && held_part(skid_out) == held_part(u_check1.wr_held_data_r)
-              && (skid_out.first ? skid_out.port : out_port_r)));
+  assign ok_h_held = (!u_check0.wr_held_r || (u_dut.u_wr_skid.out_valid_r && held_part(
+      skid_out
+  ) == held_part(
+      u_check0.wr_held_data_r
+  ) && !(skid_out.first ? skid_out.port : out_port_r))) &&
+      (!u_check1.wr_held_r || (u_dut.u_wr_skid.out_valid_r && held_part(
+      skid_out
+  ) == held_part(
+      u_check1.wr_held_data_r
+  ) && (skid_out.first ? skid_out.port : out_port_r)));
 
   always_comb begin
     if (i_rst_n) begin
@@ -432,7 +439,8 @@ module msm_rde_pair_formal
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     u_dut.u_wr0.alloc && u_dut.u_wr0.free_id == ID_W'(1) && u_check1.issued_r[1]);
   c_switch :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    u_dut.u_wr1.alloc && $past(u_dut.u_wr0.accept && u_dut.u_wr0.beat_last && !u_dut.u_wr0.first));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) u_dut.u_wr1.alloc && $past(
+      u_dut.u_wr0.accept && u_dut.u_wr0.beat_last && !u_dut.u_wr0.first
+  ));
 
 endmodule

@@ -18,37 +18,37 @@ module msm_rde_wr_check
     input logic                     i_wr_valid,
     input logic                     i_wr_ready,
     input wbeat_t                   i_wr,
-    input logic     [TBL_WID_W-1:0] i_awid,
-    input logic     [          7:0] i_awlen,
+    input logic   [  TBL_WID_W-1:0] i_awid,
+    input logic   [            7:0] i_awlen,
     input logic                     i_awvalid,
     input logic                     i_awready,
     input logic                     i_wlast,
     input logic                     i_wvalid,
     input logic                     i_wready,
-    input logic     [TBL_WID_W-1:0] i_bid,
-    input logic     [          1:0] i_bresp,
+    input logic   [  TBL_WID_W-1:0] i_bid,
+    input logic   [            1:0] i_bresp,
     input logic                     i_bvalid,
     input logic                     i_bready,
     input logic                     i_idle,
     input logic                     i_alloc,
-    input logic     [     ID_W-1:0] i_alloc_id,
+    input logic   [       ID_W-1:0] i_alloc_id,
     input logic                     i_free_push,
     input logic                     i_free_push_ready,
-    input logic     [     ID_W-1:0] i_free_push_id,
-    input logic     [  F_CNT_W-1:0] i_free_count,
-    input logic     [     ID_W-1:0] i_free_rd_ptr,
-    input logic     [     ID_W-1:0] i_free_wr_ptr,
-    input logic     [     ID_W-1:0] i_free_mem      [IDS],
+    input logic   [       ID_W-1:0] i_free_push_id,
+    input logic   [    F_CNT_W-1:0] i_free_count,
+    input logic   [       ID_W-1:0] i_free_rd_ptr,
+    input logic   [       ID_W-1:0] i_free_wr_ptr,
+    input logic   [       ID_W-1:0] i_free_mem       [IDS],
     input logic                     i_init_done,
-    input logic     [     ID_W-1:0] i_init_id,
-    input logic     [ROW_LINES_W-1:0] i_left,
+    input logic   [       ID_W-1:0] i_init_id,
+    input logic   [ROW_LINES_W-1:0] i_left,
     input logic                     i_bready_r,
     input logic                     i_aw_out_valid,
-    input logic     [     ID_W-1:0] i_aw_out_id,
-    input logic     [          7:0] i_aw_out_len,
+    input logic   [       ID_W-1:0] i_aw_out_id,
+    input logic   [            7:0] i_aw_out_len,
     input logic                     i_aw_spare_valid,
-    input logic     [     ID_W-1:0] i_aw_spare_id,
-    input logic     [          7:0] i_aw_spare_len,
+    input logic   [       ID_W-1:0] i_aw_spare_id,
+    input logic   [            7:0] i_aw_spare_len,
     input logic                     i_w_out_valid,
     input logic                     i_w_out_last,
     input logic                     i_w_spare_valid,
@@ -80,11 +80,11 @@ module msm_rde_wr_check
 
   // input stream: bursts of 1 to 16 beats inside a page, flagged first and
   // last, a beat held until taken
-  logic [ROW_LINES_W-1:0] in_left_r;
-  logic                   wr_held_r;
-  wbeat_t                 wr_held_data_r;
-  logic                   ok_wr_framing;
-  logic                   ok_wr_stable;
+  logic   [ROW_LINES_W-1:0] in_left_r;
+  logic                     wr_held_r;
+  wbeat_t                   wr_held_data_r;
+  logic                     ok_wr_framing;
+  logic                     ok_wr_stable;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -131,15 +131,15 @@ module msm_rde_wr_check
 
   // shadow of every id: handed out, its address on the bus, its data complete,
   // and its length; data order is allocation order
-  logic [IDS-1:0]           issued_r;
-  logic [IDS-1:0]           aw_sent_r;
-  logic [IDS-1:0]           w_done_r;
-  logic [IDS-1:0][     7:0] len_r;
-  logic [IDS-1:0][ID_W-1:0] order_r;
-  logic [ ID_W-1:0]         order_rd_r;
-  logic [   ID_W:0]         order_count_r;
-  logic [      7:0]         w_count_r;
-  logic [ ID_W-1:0]         w_head;
+  logic [ IDS-1:0]           issued_r;
+  logic [ IDS-1:0]           aw_sent_r;
+  logic [ IDS-1:0]           w_done_r;
+  logic [ IDS-1:0][     7:0] len_r;
+  logic [ IDS-1:0][ID_W-1:0] order_r;
+  logic [ID_W-1:0]           order_rd_r;
+  logic [  ID_W:0]           order_count_r;
+  logic [     7:0]           w_count_r;
+  logic [ID_W-1:0]           w_head;
 
   assign w_head = order_r[order_rd_r];
 
@@ -405,21 +405,23 @@ module msm_rde_wr_check
     b_take && b_id == ID_W'(IDS - 1) && issued_r[0] && i_init_done);
   c_reuse :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc && i_alloc_id == ID_W'(0) && i_init_done && $past(b_take && b_id == ID_W'(0)));
+    i_alloc && i_alloc_id == ID_W'(0) && i_init_done && $past(
+      b_take && b_id == ID_W'(0)
+  ));
 
   // Bounded return. The memory takes a waiting AW or W within STALL cycles and
   // answers a burst within RESPONSE cycles of its address and data both being
   // in, and the optimizer leaves gaps of at most GAP cycles inside a burst.
   if (LIVE) begin : g_live
-    logic [   STALL_W-1:0]                 aw_wait_r;
-    logic [   STALL_W-1:0]                 w_wait_r;
-    logic [     GAP_W-1:0]                 gap_r;
-    logic [IDS-1:0][RESPONSE_W-1:0]        response_r;
-    logic [IDS-1:0][     AGE_W-1:0]        age_r;
-    logic [   QUIET_W-1:0]                 quiet_r;
-    logic                                  ok_age;
-    logic                                  ok_drain;
-    logic                                  ok_response;
+    logic [STALL_W-1:0]                 aw_wait_r;
+    logic [STALL_W-1:0]                 w_wait_r;
+    logic [  GAP_W-1:0]                 gap_r;
+    logic [    IDS-1:0][RESPONSE_W-1:0] response_r;
+    logic [    IDS-1:0][     AGE_W-1:0] age_r;
+    logic [QUIET_W-1:0]                 quiet_r;
+    logic                               ok_age;
+    logic                               ok_drain;
+    logic                               ok_response;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin

@@ -1,7 +1,7 @@
 module msm_rde_wr_formal
   import msm_pkg::*;
 #(
-    parameter int IDS = 4,
+    parameter int IDS  = 4,
     parameter bit LIVE = 1'b0
 ) (
     input logic                   i_clk,
@@ -17,22 +17,22 @@ module msm_rde_wr_formal
 
   localparam int ID_W = $clog2(IDS);
 
-  logic                   wr_ready;
-  logic [  TBL_WID_W-1:0] awid;
-  logic [     ADDR_W-1:0] awaddr;
-  logic [            7:0] awlen;
-  logic [            2:0] awsize;
-  logic [            1:0] awburst;
-  logic                   awvalid;
-  logic [ AXI_DATA_W-1:0] wdata;
-  logic [ AXI_STRB_W-1:0] wstrb;
-  logic                   wlast;
-  logic                   wvalid;
-  logic                   bready;
-  logic                   done;
-  logic                   err;
-  logic [  WR_INFO_W-1:0] info;
-  logic                   idle;
+  logic                  wr_ready;
+  logic [ TBL_WID_W-1:0] awid;
+  logic [    ADDR_W-1:0] awaddr;
+  logic [           7:0] awlen;
+  logic [           2:0] awsize;
+  logic [           1:0] awburst;
+  logic                  awvalid;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+  logic                  wlast;
+  logic                  wvalid;
+  logic                  bready;
+  logic                  done;
+  logic                  err;
+  logic [ WR_INFO_W-1:0] info;
+  logic                  idle;
 
   msm_rde_wr #(
       .IDS(IDS)
