@@ -79,6 +79,7 @@ module msm_fe_refs
   logic  [WORD_ADDR_W-1:0] bld_ref_next_r;
   logic  [WORD_ADDR_W-1:0] bld_fac_next_r;
   logic  [      LEN_W-1:0] bld_len_r;
+  logic  [      LEN_W-1:0] bld_room_r;
 
   logic                    ref_valid_r;
   span_t                   ref_r;
@@ -92,9 +93,18 @@ module msm_fe_refs
   logic                    fits;
   logic                    take;
   logic  [  REF_CNT_W-1:0] room_add;
+  logic                    rem_in_chunk;
+  logic                    rem_in_room;
   logic  [  REF_CNT_W-1:0] amount_new;
   logic  [  REF_CNT_W-1:0] amount_add;
   logic  [  REF_CNT_W-1:0] amount;
+  logic  [  REF_CNT_W-1:0] rem_next;
+  logic  [WORD_ADDR_W-1:0] ref_sum_rem;
+  logic  [WORD_ADDR_W-1:0] ref_sum_chunk;
+  logic  [WORD_ADDR_W-1:0] ref_sum_room;
+  logic  [WORD_ADDR_W-1:0] fac_sum_rem;
+  logic  [WORD_ADDR_W-1:0] fac_sum_chunk;
+  logic  [WORD_ADDR_W-1:0] fac_sum_room;
   logic  [WORD_ADDR_W-1:0] ref_next_new;
   logic  [WORD_ADDR_W-1:0] ref_next_add;
   logic  [WORD_ADDR_W-1:0] ref_next;
@@ -154,13 +164,28 @@ module msm_fe_refs
       (!src_factors_r || bld_fac_next_r == src_fac_r) && bld_len_r != LEN_W'(CHUNK);
   assign take = src_valid_r && !src_end_r && (!bld_open || fits);
 
-  assign room_add = REF_CNT_W'(CHUNK) - REF_CNT_W'(bld_len_r);
-  assign amount_new = src_rem_r < REF_CNT_W'(CHUNK) ? src_rem_r : REF_CNT_W'(CHUNK);
-  assign amount_add = src_rem_r < room_add ? src_rem_r : room_add;
-  assign ref_next_new = src_ref_r + WORD_ADDR_W'(amount_new);
-  assign ref_next_add = src_ref_r + WORD_ADDR_W'(amount_add);
-  assign fac_next_new = src_fac_r + WORD_ADDR_W'(amount_new);
-  assign fac_next_add = src_fac_r + WORD_ADDR_W'(amount_add);
+  // Each next word is one of three sums formed side by side and picked by the
+  // compare of the remaining count, so no add waits on the compare. The room
+  // left in the request is kept in a register beside its length. A remaining
+  // count is added only when it is below the chunk, so its low bits suffice.
+  assign room_add = REF_CNT_W'(bld_room_r);
+  assign rem_in_chunk = src_rem_r < REF_CNT_W'(CHUNK);
+  assign rem_in_room = src_rem_r < room_add;
+  assign amount_new = rem_in_chunk ? src_rem_r : REF_CNT_W'(CHUNK);
+  assign amount_add = rem_in_room ? src_rem_r : room_add;
+  assign rem_next = bld_open ? (rem_in_room ? '0 : src_rem_r - room_add) :
+      (rem_in_chunk ? '0 : src_rem_r - REF_CNT_W'(CHUNK));
+
+  assign ref_sum_rem = src_ref_r + WORD_ADDR_W'(src_rem_r[LEN_W-1:0]);
+  assign ref_sum_chunk = src_ref_r + WORD_ADDR_W'(CHUNK);
+  assign ref_sum_room = src_ref_r + WORD_ADDR_W'(bld_room_r);
+  assign fac_sum_rem = src_fac_r + WORD_ADDR_W'(src_rem_r[LEN_W-1:0]);
+  assign fac_sum_chunk = src_fac_r + WORD_ADDR_W'(CHUNK);
+  assign fac_sum_room = src_fac_r + WORD_ADDR_W'(bld_room_r);
+  assign ref_next_new = rem_in_chunk ? ref_sum_rem : ref_sum_chunk;
+  assign ref_next_add = rem_in_room ? ref_sum_rem : ref_sum_room;
+  assign fac_next_new = rem_in_chunk ? fac_sum_rem : fac_sum_chunk;
+  assign fac_next_add = rem_in_room ? fac_sum_rem : fac_sum_room;
   assign amount = bld_open ? amount_add : amount_new;
   assign ref_next = bld_open ? ref_next_add : ref_next_new;
   assign fac_next = bld_open ? fac_next_add : fac_next_new;
@@ -209,7 +234,7 @@ module msm_fe_refs
     end else if (take) begin
       src_ref_r <= ref_next;
       src_fac_r <= fac_next;
-      src_rem_r <= src_rem_r - amount;
+      src_rem_r <= rem_next;
     end
     if (take) begin
       if (!bld_open) begin
@@ -217,8 +242,10 @@ module msm_fe_refs
         bld_ref_r     <= src_ref_r;
         bld_fac_r     <= src_fac_r;
         bld_len_r     <= LEN_W'(amount);
+        bld_room_r    <= LEN_W'(CHUNK) - LEN_W'(amount);
       end else begin
-        bld_len_r <= bld_len_r + LEN_W'(amount);
+        bld_len_r  <= bld_len_r + LEN_W'(amount);
+        bld_room_r <= bld_room_r - LEN_W'(amount);
       end
       bld_ref_next_r <= ref_next;
       bld_fac_next_r <= fac_next;
@@ -260,6 +287,11 @@ module msm_fe_refs
   a_build_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     bld_valid_r |-> bld_len_r != '0 && bld_len_r <= LEN_W'(CHUNK));
+  a_rem_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> rem_next == src_rem_r - amount);
+  a_build_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bld_valid_r |-> bld_room_r == LEN_W'(CHUNK) - bld_len_r);
   a_request_span :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ref_valid |-> o_ref_len != '0 && o_ref_beats != '0 &&
