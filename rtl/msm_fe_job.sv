@@ -90,7 +90,18 @@ module msm_fe_job
 );
 
   localparam int CHK_PIPE = 2;
-  localparam int TABLES_LOW_W = (NUM_T_W + 1) / 2;
+  localparam int VEC_SLOTS = 3 * ((NUM_T_W + 2) / 3);
+  localparam int VEC_LEVELS = tree_levels(NUM_T_W);
+
+  function automatic int tree_levels(input int rows);
+    int levels;
+    levels = 0;
+    while (rows > 2) begin
+      rows = 2 * (rows / 3) + rows % 3;
+      levels++;
+    end
+    return levels;
+  endfunction
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -115,8 +126,10 @@ module msm_fe_job
   logic                        run_r;
   job_desc_t                   job_r;
   logic      [  VEC_CNT_W-1:0] vectors_r;
-  logic      [  VEC_CNT_W-1:0] vec_low_r;
-  logic      [  VEC_CNT_W-1:0] vec_high_r;
+  logic      [  VEC_CNT_W-1:0] vec_sum_r;
+  logic      [  VEC_CNT_W-1:0] vec_carry_r;
+  logic      [  VEC_CNT_W-1:0] vec_rows        [VEC_SLOTS];
+  logic      [  VEC_CNT_W-1:0] vec_next_rows   [VEC_SLOTS];
   logic                        walk_r;
   logic                        half_r;
   logic      [            1:0] half_busy_r;
@@ -131,8 +144,8 @@ module msm_fe_job
   logic      [    TABLE_W-1:0] bad_table_r;
   err_t                        err_r;
   logic      [    TABLE_W-1:0] log_table_r;
-  logic                        chk_pipe_valid_r[CHK_PIPE];
-  chk_t                        chk_pipe_r      [CHK_PIPE];
+  logic                        chk_pipe_valid_r[ CHK_PIPE];
+  chk_t                        chk_pipe_r      [ CHK_PIPE];
   logic                        desc_we_r;
   logic      [      TABLE_W:0] desc_addr_r;
   logic      [    TABLE_W-1:0] desc_table_r;
@@ -384,21 +397,44 @@ module msm_fe_job
     end
   end
 
+  // batch times table count in carry-save form
+  always_comb begin
+    for (int slot = 0; slot < VEC_SLOTS; slot++) begin
+      vec_rows[slot] = slot < NUM_T_W && job_r.tables[slot] ? VEC_CNT_W'(job_r.batch) << slot : '0;
+    end
+    for (int level = 0; level < VEC_LEVELS; level++) begin
+      for (int group = 0; group < VEC_SLOTS / 3; group++) begin
+        logic [VEC_CNT_W-1:0] x;
+        logic [VEC_CNT_W-1:0] y;
+        logic [VEC_CNT_W-1:0] z;
+        x = vec_rows[3*group];
+        y = vec_rows[3*group+1];
+        z = vec_rows[3*group+2];
+        vec_next_rows[2*group] = x ^ y ^ z;
+        vec_next_rows[2*group+1] = ((x & y) | (x & z) | (y & z)) << 1;
+      end
+      for (int slot = 2 * (VEC_SLOTS / 3); slot < VEC_SLOTS; slot++) begin
+        vec_next_rows[slot] = '0;
+      end
+      vec_rows = vec_next_rows;
+    end
+  end
+
   // job fields, outcome and lookup tracking
   always_ff @(posedge i_clk) begin
     if (state_r == ST_IDLE && i_job_valid) begin
       job_r <= i_job;
     end
-    // the vector count is formed over two cycles, split by the table count's halves
+    // the vector count takes two cycles
     if (state_r == ST_DECIDE) begin
-      req_line_r <= job_r.tlist_addr[ADDR_W-1:6];
-      vec_low_r  <= VEC_CNT_W'(job_r.batch * job_r.tables[TABLES_LOW_W-1:0]);
-      vec_high_r <= VEC_CNT_W'(job_r.batch * job_r.tables[NUM_T_W-1:TABLES_LOW_W]);
+      req_line_r  <= job_r.tlist_addr[ADDR_W-1:6];
+      vec_sum_r   <= vec_rows[0];
+      vec_carry_r <= vec_rows[1];
     end else if (o_req_valid && i_req_ready) begin
       req_line_r <= req_line_r + (ADDR_W - 6)'(burst);
     end
     if (state_r == ST_RESULT) begin
-      vectors_r   <= vec_low_r + (vec_high_r << TABLES_LOW_W);
+      vectors_r   <= vec_sum_r + vec_carry_r;
       err_r       <= '0;
       log_table_r <= '0;
       if (!tables_ok) begin
