@@ -59,8 +59,8 @@ module msm_fe_bwd_disp
   localparam int SEQ_W = 16;
   localparam int OFF_PTR_W = $clog2(OFF_DEPTH);
   localparam int OFF_CNT_W = OFF_PTR_W + 1;
-  localparam int LINE_LOW_W = LINE_ADDR_W / 2;
-  localparam int LINE_HIGH_W = LINE_ADDR_W - LINE_LOW_W;
+  localparam int LINE_SEG_W = (LINE_ADDR_W + 2) / 3;
+  localparam int LINE_TOP_W = LINE_ADDR_W - 2 * LINE_SEG_W;
 
   typedef enum logic {
     PH_REC,
@@ -79,7 +79,8 @@ module msm_fe_bwd_disp
   rjob_t                                job_r;
   /* verilator lint_on UNUSEDSIGNAL */
   rtable_t                              tab_r;
-  logic       [        LINE_HIGH_W-1:0] tab_high_inc_r;
+  logic       [           LINE_SEG_W:0] tab_mid_inc_r;
+  logic       [         LINE_TOP_W-1:0] tab_top_inc_r;
   logic       [         BAG_SLOT_W-1:0] bag_r;
   logic       [             UNIQ_W-1:0] uniq_r;
   logic       [          ROW_CNT_W-1:0] rem_r;
@@ -112,8 +113,11 @@ module msm_fe_bwd_disp
   logic                                 elem_bad;
   logic                                 elem_grad;
   logic       [        LINE_ADDR_W-1:0] grad_offset;
-  logic       [           LINE_LOW_W:0] grad_low;
-  logic       [        LINE_HIGH_W-1:0] grad_high        [        2];
+  logic       [           LINE_SEG_W:0] grad_low;
+  logic       [           LINE_SEG_W:0] grad_mid         [        2];
+  logic       [         LINE_TOP_W-1:0] grad_top         [        2];
+  logic                                 grad_mid_carry;
+  logic       [        LINE_ADDR_W-1:0] grad_line;
   row_t                                 grad_row;
   row_t                                 target_row;
   row_t                                 state_row;
@@ -211,15 +215,24 @@ module msm_fe_bwd_disp
 
   assign o_slot_take = upd_fire && i_rec.kind == BR_BAG;
 
-  // The gradient line adds in two halves, the high half for either carry. The
-  // high half of the base plus one is kept in a register of its own so that
-  // synthesis does not chain the two high sums into one ripple.
+  // The gradient line adds in three segments, the upper two for either carry
+  // in. The segments of the base plus one are kept in registers of their own
+  // so that synthesis does not chain the two sums of a segment into one ripple.
   assign grad_offset = LINE_ADDR_W'(elem_ref) << tab_r.pitch_log;
-  assign grad_low = (LINE_LOW_W + 1)'(tab_r.grad_line[LINE_LOW_W-1:0]) +
-      (LINE_LOW_W + 1)'(grad_offset[LINE_LOW_W-1:0]);
-  assign grad_high[0] = tab_r.grad_line[LINE_ADDR_W-1:LINE_LOW_W] +
-      grad_offset[LINE_ADDR_W-1:LINE_LOW_W];
-  assign grad_high[1] = tab_high_inc_r + grad_offset[LINE_ADDR_W-1:LINE_LOW_W];
+  assign grad_low = (LINE_SEG_W + 1)'(tab_r.grad_line[LINE_SEG_W-1:0]) +
+      (LINE_SEG_W + 1)'(grad_offset[LINE_SEG_W-1:0]);
+  assign grad_mid[0] = (LINE_SEG_W + 1)'(tab_r.grad_line[2*LINE_SEG_W-1:LINE_SEG_W]) +
+      (LINE_SEG_W + 1)'(grad_offset[2*LINE_SEG_W-1:LINE_SEG_W]);
+  assign grad_mid[1] = tab_mid_inc_r + (LINE_SEG_W + 1)'(grad_offset[2*LINE_SEG_W-1:LINE_SEG_W]);
+  assign grad_top[0] = tab_r.grad_line[LINE_ADDR_W-1:2*LINE_SEG_W] +
+      grad_offset[LINE_ADDR_W-1:2*LINE_SEG_W];
+  assign grad_top[1] = tab_top_inc_r + grad_offset[LINE_ADDR_W-1:2*LINE_SEG_W];
+  assign grad_mid_carry = grad_mid[grad_low[LINE_SEG_W]][LINE_SEG_W];
+  assign grad_line = {
+    grad_top[grad_mid_carry],
+    grad_mid[grad_low[LINE_SEG_W]][LINE_SEG_W-1:0],
+    grad_low[LINE_SEG_W-1:0]
+  };
 
   // rows of the bag
   always_comb begin
@@ -252,7 +265,7 @@ module msm_fe_bwd_disp
     grad_row.meta.dim      = tab_r.dim;
     grad_row.meta.weighted = tab_r.factors;
     grad_row.meta.weight   = tab_r.factors ? elem_factor : FP32_ONE;
-    grad_row.line          = {grad_high[grad_low[LINE_LOW_W]], grad_low[LINE_LOW_W-1:0]};
+    grad_row.line          = grad_line;
     grad_row.lines         = tab_r.grad_lines;
   end
 
@@ -347,8 +360,9 @@ module msm_fe_bwd_disp
       job_r <= rec_job;
     end
     if (o_rec_ready && i_rec.kind == BR_TABLE) begin
-      tab_r          <= rec_tab;
-      tab_high_inc_r <= rec_tab.grad_line[LINE_ADDR_W-1:LINE_LOW_W] + 1'b1;
+      tab_r         <= rec_tab;
+      tab_mid_inc_r <= (LINE_SEG_W + 1)'(rec_tab.grad_line[2*LINE_SEG_W-1:LINE_SEG_W]) + 1'b1;
+      tab_top_inc_r <= rec_tab.grad_line[LINE_ADDR_W-1:2*LINE_SEG_W] + 1'b1;
     end
     if (upd_fire && i_rec.kind == BR_BAG) begin
       bag_r  <= i_slot_seq;
