@@ -133,6 +133,7 @@ module msm_fe_bwd_walk
   logic                               row_err;
   logic      [                  31:0] off_val;
   logic                               off_err;
+  logic      [                  32:0] off_diff        [         2];
   logic                               take_row;
   logic                               take_off;
   logic                               take_off0;
@@ -183,6 +184,10 @@ module msm_fe_bwd_walk
   assign row_err = i_row_err[row_idx_r];
   assign off_val = i_off_data[off_idx_r];
   assign off_err = i_off_err[off_idx_r];
+
+  // both elements of the pair are differenced, so the subtract does not wait on the pick
+  assign off_diff[0] = {1'b0, i_off_data[0]} - {1'b0, prev_off_r};
+  assign off_diff[1] = {1'b0, i_off_data[1]} - {1'b0, prev_off_r};
   assign o_row_ready = take_row && (!i_row_two || row_idx_r);
   assign o_off_ready = take_off && (!i_off_two || off_idx_r);
 
@@ -208,7 +213,7 @@ module msm_fe_bwd_walk
     side.row       = row_val;
     side.row_err   = row_err;
     side.start     = prev_off_r;
-    side.diff      = {1'b0, off_val} - {1'b0, prev_off_r};
+    side.diff      = off_diff[off_idx_r];
     side.diff_err  = off_err || prev_off_err_r;
     side.order_bad = u_r != '0 && !row_err && !prev_row_err_r && row_val <= prev_row_r;
     unique case (state_r)
