@@ -182,8 +182,8 @@ map slots, so lookups for the next bags overlap the current one. It compares
 up to two indices per cycle against the 16 range bounds and computes tier,
 line, line count and format in a seven-stage pipeline (``msm_row_locate``):
 the compares, the range select, the offset within the range, the 32 by 16
-multiply as two 16 by 16 products, their sum, the base add and the address
-checks. It tags each row with its bag
+multiply and the base add reduced to carry-save form, the low half of the
+line address, its high half and the address checks. It tags each row with its bag
 slot, its ordinal on its tier and a last-on-tier flag. To know the flag, the
 most recent row of each tier is held back one step. At most one row per tier
 leaves per cycle, each tier in index order. Bag boundaries cost no cycle and
