@@ -65,6 +65,7 @@ module msm_fe_bwd_walk
   localparam int LOCATE_LAT = 7;
   localparam int INFLIGHT = LOCATE_LAT + 1;
   localparam int META_DEPTH = 4;
+  localparam int OFF_HALF_W = 16;
 
   typedef enum logic [2:0] {
     W_IDLE,
@@ -83,14 +84,15 @@ module msm_fe_bwd_walk
 
   // a unique row through the locate lanes; job, table and end entries keep their place there
   typedef struct packed {
-    entry_e            kind;
-    logic [UNIQ_W-1:0] uniq;
-    logic [32:0]       diff;
-    logic              diff_err;
-    logic [31:0]       start;
-    logic [31:0]       row;
-    logic              row_err;
-    logic              order_bad;
+    entry_e                   kind;
+    logic [UNIQ_W-1:0]        uniq;
+    logic [OFF_HALF_W:0]      diff_low;
+    logic [1:0][OFF_HALF_W:0] diff_high;
+    logic                     diff_err;
+    logic [31:0]              start;
+    logic [31:0]              row;
+    logic                     row_err;
+    logic                     order_bad;
   } side_t;
 
   typedef struct packed {
@@ -108,6 +110,8 @@ module msm_fe_bwd_walk
   logic                               off0_r;
   logic      [                  31:0] prev_off_r;
   logic                               prev_off_err_r;
+  logic      [          OFF_HALF_W:0] prev_high_neg_r;
+  logic      [          OFF_HALF_W:0] prev_high_not_r;
   logic      [                  31:0] prev_row_r;
   logic                               prev_row_err_r;
   logic                               row_idx_r;
@@ -133,7 +137,10 @@ module msm_fe_bwd_walk
   logic                               row_err;
   logic      [                  31:0] off_val;
   logic                               off_err;
-  logic      [                  32:0] off_diff        [         2];
+  logic      [          OFF_HALF_W:0] diff_low;
+  logic      [          OFF_HALF_W:0] diff_high       [         2];
+  logic                               loc_borrow;
+  logic      [                  32:0] loc_diff;
   logic                               take_row;
   logic                               take_off;
   logic                               take_off0;
@@ -185,9 +192,13 @@ module msm_fe_bwd_walk
   assign off_val = i_off_data[off_idx_r];
   assign off_err = i_off_err[off_idx_r];
 
-  // both elements of the pair are differenced, so the subtract does not wait on the pick
-  assign off_diff[0] = {1'b0, i_off_data[0]} - {1'b0, prev_off_r};
-  assign off_diff[1] = {1'b0, i_off_data[1]} - {1'b0, prev_off_r};
+  // The offset difference is taken in two halves, the high one for either
+  // borrow, and the borrow picks the high half only past the locate lanes.
+  // Picked here, synthesis would fold the two high sums into one add behind
+  // the borrow.
+  assign diff_low = {1'b0, off_val[OFF_HALF_W-1:0]} - {1'b0, prev_off_r[OFF_HALF_W-1:0]};
+  assign diff_high[0] = {1'b0, off_val[31:OFF_HALF_W]} + prev_high_neg_r;
+  assign diff_high[1] = {1'b0, off_val[31:OFF_HALF_W]} + prev_high_not_r;
   assign o_row_ready = take_row && (!i_row_two || row_idx_r);
   assign o_off_ready = take_off && (!i_off_two || off_idx_r);
 
@@ -213,7 +224,8 @@ module msm_fe_bwd_walk
     side.row       = row_val;
     side.row_err   = row_err;
     side.start     = prev_off_r;
-    side.diff      = off_diff[off_idx_r];
+    side.diff_low  = diff_low;
+    side.diff_high = {diff_high[1], diff_high[0]};
     side.diff_err  = off_err || prev_off_err_r;
     side.order_bad = u_r != '0 && !row_err && !prev_row_err_r && row_val <= prev_row_r;
     unique case (state_r)
@@ -339,12 +351,11 @@ module msm_fe_bwd_walk
     end else if (take_row) begin
       u_r <= u_r + 1'b1;
     end
-    if (take_off0) begin
-      prev_off_r     <= off_val;
-      prev_off_err_r <= off_err;
-    end else if (take_row) begin
-      prev_off_r     <= off_val;
-      prev_off_err_r <= off_err;
+    if (take_off0 || take_row) begin
+      prev_off_r      <= off_val;
+      prev_off_err_r  <= off_err;
+      prev_high_neg_r <= -{1'b0, off_val[31:OFF_HALF_W]};
+      prev_high_not_r <= ~{1'b0, off_val[31:OFF_HALF_W]};
     end
     if (take_row) begin
       prev_row_r     <= row_val;
@@ -425,18 +436,22 @@ module msm_fe_bwd_walk
     end
   end
 
+  // offsets difference, the high half picked by the low half's borrow
+  assign loc_borrow = loc_side.diff_low[OFF_HALF_W];
+  assign loc_diff   = {loc_side.diff_high[loc_borrow], loc_side.diff_low[OFF_HALF_W-1:0]};
+
   // row checks; offsets errors stand alone, the other causes are taken together
-  assign meta_pop  = loc_valid && loc_side.kind != E_ROW;
-  assign out_tmeta = meta_head;
-  assign out_zero  = !loc_side.diff_err && loc_side.diff == '0;
-  assign out_state = tmeta_r.state + WORD_ADDR_W'(loc_side.row);
+  assign meta_pop   = loc_valid && loc_side.kind != E_ROW;
+  assign out_tmeta  = meta_head;
+  assign out_zero   = !loc_side.diff_err && loc_diff == '0;
+  assign out_state  = tmeta_r.state + WORD_ADDR_W'(loc_side.row);
 
   always_comb begin
     out_cause = '0;
     if (loc_side.row_err || loc_side.diff_err) begin
       out_cause.csr_resp = 1'b1;
     end else begin
-      out_cause.bag_bad      = loc_side.diff[32] || loc_side.diff[31:0] > 32'(MAX_REFS);
+      out_cause.bag_bad      = loc_diff[32] || loc_diff[31:0] > 32'(MAX_REFS);
       out_cause.row_order    = loc_side.order_bad;
       out_cause.row_addr     = loc_err;
       out_cause.target_fmt   = !loc_miss && loc_fmt == FMT_INT8;
@@ -445,7 +460,7 @@ module msm_fe_bwd_walk
     out_skip = '{uniq: loc_side.uniq, cause: out_cause};
     out_bag = '{
         uniq: loc_side.uniq,
-        refs: ROW_CNT_W'(loc_side.diff),
+        refs: ROW_CNT_W'(loc_diff),
         tier: loc_tier,
         fmt: loc_fmt,
         line: loc_line,
@@ -472,7 +487,7 @@ module msm_fe_bwd_walk
     end
     r_end_r      <= loc_side.kind == E_END;
     r_factors_r  <= tmeta_r.tab.factors;
-    r_count_r    <= REF_CNT_W'(loc_side.diff);
+    r_count_r    <= REF_CNT_W'(loc_diff);
     r_ref_word_r <= tmeta_r.refs + WORD_ADDR_W'(loc_side.start);
     r_fac_word_r <= tmeta_r.factors_addr + WORD_ADDR_W'(loc_side.start);
     r_rec_r      <= '0;
