@@ -536,6 +536,117 @@ module msm_optim
       && !done_r;
 
 `ifndef SYNTHESIS
+  // Shadow of the bags between staging and retirement, in record order, and
+  // per bag slot the target beats and state word taken so far. The pairing
+  // and admission checks below use it and not the staging's own window.
+  localparam int SHADOW = 16;
+  localparam int SHADOW_W = $clog2(SHADOW);
+  localparam int SLOTS_ALL = 2 ** BAG_SLOT_W;
+
+  logic [ BAG_SLOT_W-1:0] shadow_bag_r   [   SHADOW];
+  logic [   SHADOW_W-1:0] shadow_rd_r;
+  logic [   SHADOW_W-1:0] shadow_wr_r;
+  logic [     SHADOW_W:0] shadow_count_r;
+  logic [ BAG_SLOT_W-1:0] shadow_oldest;
+  logic [RBEAT_IDX_W-1:0] tgt_next_r     [SLOTS_ALL];
+  logic [  SLOTS_ALL-1:0] tgt_done_r;
+  logic [  SLOTS_ALL-1:0] st_done_r;
+  logic [PBEAT_IDX_W-1:0] grad_next_r;
+  logic                   on_stage_take;
+  logic                   off_stage_take;
+  logic [ BAG_SLOT_W-1:0] on_stage_dist;
+  logic [ BAG_SLOT_W-1:0] off_stage_dist;
+  logic [ BAG_SLOT_W-1:0] rec_stage_dist;
+
+  assign shadow_oldest  = shadow_bag_r[shadow_rd_r];
+  assign on_stage_take  = on_valid && on_ready;
+  assign off_stage_take = off_valid && off_ready;
+  assign on_stage_dist  = on_beat.bag - shadow_oldest;
+  assign off_stage_dist = off_beat.bag - shadow_oldest;
+  assign rec_stage_dist = rec.bag - shadow_oldest;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_rd_r    <= '0;
+      shadow_wr_r    <= '0;
+      shadow_count_r <= '0;
+      tgt_done_r     <= '0;
+      st_done_r      <= '0;
+      grad_next_r    <= '0;
+      for (int slot = 0; slot < SLOTS_ALL; slot++) begin
+        tgt_next_r[slot] <= '0;
+      end
+    end else begin
+      if (row_take) begin
+        shadow_bag_r[shadow_wr_r] <= rec.bag;
+        shadow_wr_r               <= shadow_wr_r + 1'b1;
+      end
+      if (gb_last) begin
+        shadow_rd_r <= shadow_rd_r + 1'b1;
+      end
+      shadow_count_r <= shadow_count_r + (SHADOW_W + 1)'(row_take) - (SHADOW_W + 1)'(gb_last);
+      if (on_stage_take) begin
+        tgt_next_r[on_beat.bag] <= tgt_next_r[on_beat.bag] + 1'b1;
+        tgt_done_r[on_beat.bag] <= on_beat.beat_last;
+      end
+      if (off_stage_take && !off_beat.state) begin
+        tgt_next_r[off_beat.bag] <= tgt_next_r[off_beat.bag] + 1'b1;
+        tgt_done_r[off_beat.bag] <= off_beat.beat_last;
+      end
+      if (off_stage_take && off_beat.state) begin
+        st_done_r[off_beat.bag] <= 1'b1;
+      end
+      if (gb_take) begin
+        grad_next_r <= gb.beat_last ? '0 : grad_next_r + 1'b1;
+      end
+      if (gb_last) begin
+        tgt_next_r[gb.bag] <= '0;
+        tgt_done_r[gb.bag] <= 1'b0;
+        st_done_r[gb.bag]  <= 1'b0;
+      end
+    end
+  end
+
+  // each gradient beat pairs with the oldest unretired bag, beats in order,
+  // once its whole target and, for Adagrad, its state word are staged
+  a_pair_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    gb_take |-> shadow_count_r != '0 && gb.bag == shadow_oldest && head.bag == shadow_oldest);
+  a_pair_beat_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gb_take |-> gb.beat == grad_next_r);
+  a_pair_staged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    gb_take |-> tgt_done_r[gb.bag] && (job_r.optim == OPT_SGD || st_done_r[gb.bag]));
+
+  // a bag's target beats enter once each and in order, its state word once,
+  // and nothing of a bag enters before its record or after its last target beat
+  a_target_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    on_stage_take |-> !tgt_done_r[on_beat.bag] && on_beat.beat == tgt_next_r[on_beat.bag]);
+  a_off_target_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    off_stage_take && !off_beat.state |-> !tgt_done_r[off_beat.bag]
+      && off_beat.beat == tgt_next_r[off_beat.bag]);
+  a_state_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    off_stage_take && off_beat.state |-> !st_done_r[off_beat.bag]);
+  a_record_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    row_take |-> shadow_count_r < (SHADOW_W + 1)'(SHADOW) && tgt_next_r[rec.bag] == '0
+      && !tgt_done_r[rec.bag] && !st_done_r[rec.bag]);
+
+  // the staging admits no record, target or state word at or beyond the
+  // oldest unretired bag plus its size
+  a_admit_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    row_take && shadow_count_r != '0 |-> rec_stage_dist < BAG_SLOT_W'(STAGE_ENTRIES));
+  a_admit_on :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    on_stage_take |-> shadow_count_r != '0 && on_stage_dist < BAG_SLOT_W'(STAGE_ENTRIES));
+  a_admit_off :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    off_stage_take |-> shadow_count_r != '0 && off_stage_dist < BAG_SLOT_W'(STAGE_ENTRIES));
+
   // every bag of the window meets its gradient exactly once, in bag order
   logic [BAG_SLOT_W-1:0] grad_bag_r;
   logic                  grad_open_r;
