@@ -44,7 +44,7 @@ ci:
 
 ci-mutants: test prove
 	$(MAKE) --no-print-directory mutants MUT_JOBS=$(JOBS) \
-	  MUT_PASSED="$(TEST_TARGETS) prove-rde prove-merger prove-landing"
+	  MUT_PASSED="$(TEST_TARGETS) prove-rde prove-merger prove-landing prove-optim"
 
 # each tool on each shipped build is a target of its own, so that they run side by side
 LINT_RUNS := verilator-full verilator-reduced slang-full slang-reduced
