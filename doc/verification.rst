@@ -770,6 +770,22 @@ checker bound into the unit testbench, so simulation checks them too.
      - credits still held in quiet cycle 23 of the last drain phase, and in
        cycle 19 of a drain from reset (outside CI)
      - reachability
+   * - ``optim.admit``
+     - k-induction, Bitwuzla
+     - target staging admits no record, target or state word at or beyond
+       the oldest unretired bag plus its eight entries
+     - unbounded
+   * - ``optim.pair_stage``
+     - PDR
+     - one tracked bag: the staging's head carries its own record, target
+       slices and state word, and only once all of them are in
+     - unbounded
+   * - ``optim.admit_cover``, ``optim.pair_stage_cover``
+     - cover
+     - a full window with both reducers waiting on younger bags, a target
+       admitted into the last entry before the window wraps, and a tracked
+       off-chip FP32 Adagrad bag read at its fourth slice
+     - reachability
    * - ``rde.cover``, ``rde.wcover``, ``merger.cover``, ``landing.cover``
      - cover
      - the wrappers reach full pools, full slots and waiters, every write ID
@@ -970,6 +986,71 @@ the processes that each task starts.
      - 36 s
      - 27 s
 
+Optimizer target staging
+------------------------
+
+The proofs build the target staging (``msm_optim_stage``) at its own eight
+entries. Records come in bag order with consecutive bag numbers from any
+start, so the 64 bag numbers and the eight entries wrap. Each reducer offers
+beats of any bag at any time, and a beat and a record are held until taken.
+The optimizer reads and retires only a complete head, and the job holds the
+optimizer. The oldest unretired bag is counted in the wrapper from the records
+and retirements, apart from the staging's own window.
+
+``optim.admit`` proves, with the staging RAM cut, that no record, target beat
+or state word of a bag at or beyond the oldest unretired bag plus eight is
+taken, and that at most eight bags are staged. Two helper invariants make the
+1-induction hold: the staging's count and oldest bag equal the wrapper's, and
+entry ``e`` is valid exactly for the bag ``(e - oldest) mod 8`` places past the
+oldest, and holds that bag.
+
+``optim.pair_stage`` keeps the RAM and tracks one bag, chosen among the
+records as it enters. The low byte of the first element of each 16-element
+slice and of each state word of the tracked bag carries its place with the top
+bit set, its target beats come in order on its tier's stream and its state
+line once on the off-chip stream, and the data of every other bag is free. It
+is proved that the head is the tracked bag only with the tracked record's
+tier, format, length and state word, that it is complete only once the whole
+target and, for Adagrad, the state word are in, that it then gives the
+tracked bag's state word, and that every slice read while it is the head
+gives the tracked bag's own elements. Because any record can be the tracked
+one, this holds for every bag. PDR proves it with helper invariants on the
+tracked entry's flags, record and state word and on the RAM words its beats
+have written.
+
+The covers reach a full window with both reducers offering younger bags, a
+target admitted into entry 7 as the window is about to wrap, and a tracked
+off-chip FP32 Adagrad bag read at its fourth slice.
+
+The SVA in ``msm_optim`` checks the same properties in every simulation
+against a shadow of the staged bags kept apart from the staging: each
+gradient beat pairs with the oldest unretired bag, beats in order, once its
+whole target and any state word are staged (``a_pair_oldest``,
+``a_pair_beat_order``, ``a_pair_staged``), each target beat and state word
+enters once and in order (``a_target_once``, ``a_off_target_once``,
+``a_state_once``, ``a_record_fresh``), and nothing enters at or beyond the
+oldest unretired bag plus eight (``a_admit_record``, ``a_admit_on``,
+``a_admit_off``).
+
+One run of ``make prove-optim`` on two jobs gave these results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 20
+
+   * - Task
+     - Result
+     - Wall time
+   * - ``optim.admit``
+     - proved
+     - 1 s
+   * - ``optim.pair_stage``
+     - proved
+     - 1 min 29 s
+   * - ``optim.admit_cover``, ``optim.pair_stage_cover``
+     - every cover reached, by step 10
+     - 1 s each
+
 Every index reduced once per bag
 --------------------------------
 
@@ -983,13 +1064,18 @@ Planted faults
 --------------
 
 Each unit's proofs have a fault planted in a copy of the design that makes
-them fail (rows ``p01`` to ``p04`` of the mutant table): an ID returned on
+them fail (rows ``p01`` to ``p06`` of the mutant table): an ID returned on
 every beat, a release waiting on the wrong path, a slot keeping the
-first-partial flags of its last bag, and a landing slot freed under its
-readers. ``prove-rde``, ``prove-merger`` and ``prove-landing`` run one unit's
-proofs, and ``prove-rde-fault``, ``prove-merger-fault`` and
-``prove-landing-fault`` plant the fault and show the failing trace of the
-bounded task.
+first-partial flags of its last bag, a landing slot freed under its
+readers, a staging head that waits on its target flag in place of its state
+word, and a target beat taken into any valid entry at its bag's index
+whatever bag the entry holds. ``prove-rde``, ``prove-merger``,
+``prove-landing`` and ``prove-optim`` run one unit's proofs, and
+``prove-rde-fault``, ``prove-merger-fault``, ``prove-landing-fault`` and
+``prove-optim-fault`` plant the faults and show the failing traces of the
+bounded tasks. In ``prove-optim-fault`` the bounded tasks ``optim.pair_stage_bmc``
+(16 cycles from reset) and ``optim.admit_bmc`` (20 cycles) failed
+``f_pair_complete`` in step 4 and ``f_admit_on`` in step 3.
 
 The write-ID pool has a planted fault that is not yet a row of the mutant
 table. ``make prove-rde-wr-fault`` makes a write response put back the ID at
