@@ -780,11 +780,17 @@ checker bound into the unit testbench, so simulation checks them too.
      - one tracked bag: the staging's head carries its own record, target
        slices and state word, and only once all of them are in
      - unbounded
-   * - ``optim.admit_cover``, ``optim.pair_stage_cover``
+   * - ``optim.pair``
+     - abc bmc3
+     - whole optimizer: gradient beats pair in bag order with the bag's own
+       record, once its target and state lines have been taken
+     - bounded, 14 cycles from reset
+   * - ``optim.admit_cover``, ``optim.pair_stage_cover``, ``optim.pair_cover``
      - cover
      - a full window with both reducers waiting on younger bags, a target
-       admitted into the last entry before the window wraps, and a tracked
-       off-chip FP32 Adagrad bag read at its fourth slice
+       admitted into the last entry before the window wraps, a tracked
+       off-chip FP32 Adagrad bag read at its fourth slice, and the third bag
+       of an Adagrad job paired
      - reachability
    * - ``rde.cover``, ``rde.wcover``, ``merger.cover``, ``landing.cover``
      - cover
@@ -1022,6 +1028,21 @@ The covers reach a full window with both reducers offering younger bags, a
 target admitted into entry 7 as the window is about to wrap, and a tracked
 off-chip FP32 Adagrad bag read at its fourth slice.
 
+``optim.pair`` builds the whole optimizer (``msm_optim``) with its record
+queue, the staging RAM, the sum of squares, the step, the second pass and the
+write-back cut, so records come at the queue's output and the cut second pass
+frees buffer places and bags at will, never more than were put in. Bags carry
+any tier, FP32 or BF16 and 16 to 64 elements, the reducers and the merger
+stall at will, and the off-chip reducer sends a bag's state line before or
+after its target. It is checked that the pair stage takes the bags in bag
+order, each once, with its beats in order and the last one flagged, each
+with the bag's own record, and only after the bag's target and state line
+have been taken from their reducers. It is a bounded check of 14 cycles from
+reset, which reaches the third bag. PDR had not decided it after 5 minutes,
+and a bounded run of 15 cycles would take several minutes more.
+``optim.pair_cover`` reaches the third bag of an Adagrad job paired in step 11
+and a full window with both reducers offering in step 12.
+
 The SVA in ``msm_optim`` checks the same properties in every simulation
 against a shadow of the staged bags kept apart from the staging: each
 gradient beat pairs with the oldest unretired bag, beats in order, once its
@@ -1032,7 +1053,7 @@ enters once and in order (``a_target_once``, ``a_off_target_once``,
 oldest unretired bag plus eight (``a_admit_record``, ``a_admit_on``,
 ``a_admit_off``).
 
-One run of ``make prove-optim`` on two jobs gave these results.
+One run of ``make prove-optim``, one task after another, gave these results.
 
 .. list-table::
    :header-rows: 1
@@ -1046,10 +1067,13 @@ One run of ``make prove-optim`` on two jobs gave these results.
      - 1 s
    * - ``optim.pair_stage``
      - proved
-     - 1 min 29 s
-   * - ``optim.admit_cover``, ``optim.pair_stage_cover``
-     - every cover reached, by step 10
-     - 1 s each
+     - 1 min 24 s
+   * - ``optim.pair``
+     - passed, 14 cycles
+     - 1 min 25 s
+   * - ``optim.admit_cover``, ``optim.pair_stage_cover``, ``optim.pair_cover``
+     - every cover reached, by step 12
+     - 1 s to 3 s each
 
 Every index reduced once per bag
 --------------------------------
