@@ -153,9 +153,10 @@ SOAK_JOBS ?= 2
 SOAK_PLAIN ?= 0
 SOAK_BUDGET ?= 0
 SOAK_TESTS ?= random_mix random_bf16_sum random_bf16_one_copy random_errors random_reset random_ecc \
-	random_job_stream random_latency
+	random_job_stream random_latency random_backward_stream random_backward_errors
 # the tests whose tables are scaled to the reduced tier
-SOAK_TESTS_REDUCED ?= random_mix random_errors random_reset random_ecc random_job_stream random_latency
+SOAK_TESTS_REDUCED ?= random_mix random_errors random_reset random_ecc random_job_stream random_latency \
+	random_backward_stream random_backward_errors
 SOAK_ARGS = --first-seed $(SOAK_FIRST_SEED) --seeds $(SOAK_SEEDS) --jobs $(SOAK_JOBS) --budget $(SOAK_BUDGET) \
 	$(if $(filter 1,$(SOAK_PLAIN)),--plain)
 
