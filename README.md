@@ -184,20 +184,15 @@ Verification:
 | properties proved unbounded | all listed | read and write ID pools and merger in full; every landing property but the drain bound (see known issues) | `make prove` |
 | planted test bugs killed, proved equivalent or waived | every row | 65 rows: 56 killed (4 of them the planted proof faults), 7 proved equivalent, 2 waived, 0 open; m62 to m64 bring back m22, m36 and m57 | `make mutants` |
 
-The synthesis and layout figures below are those of the release 1.0 RTL.
-Neither was run again after the backward path was added, so they leave out
-`msm_optim` and the changes to the front end, read engine, tier, reducers,
-merger, output stage, status and registers.
-
 Synthesis at the ASAP7 slow corner, 2,222 ps (450 MHz), full size
-(`make synth`, 8 minutes on two threads, 4.2 GB peak):
+(`make synth`, 9 minutes on three threads, 6.0 GB peak), on the final RTL:
 
 | figure | value |
 | --- | --- |
-| cells | 1,522,964 (240,241 registers) |
-| area, macros included | 1.19 mm² (652 macros, 0.999 mm²) |
-| worst setup slack, layout estimate | +67 ps, off-chip reducer's INT8 scale register into the bias register |
-| worst setup slack, ideal clock and unbuffered nets | −376 ps, on-chip reducer's accumulator RAM read enable (48 macro pins on one net) |
+| cells | 1,937,523 (324,996 registers) |
+| area, macros included | 1.27 mm² (793 macros, 1.006 mm²) |
+| worst setup slack, layout estimate | +86 ps, off-chip reducer's INT8 scale register into the bias register |
+| worst setup slack, ideal clock and unbuffered nets | −1,214 ps, optimizer's pair mask, behind one unbuffered net of 58 sinks |
 
 The layout estimate is the top module's section of
 `build/synth/msm_top/estimate.rpt` (the `FLOW-040` line of the log).
@@ -207,18 +202,19 @@ Worst setup slack of each unit under an ideal clock with unbuffered nets
 
 | unit | slack | worst endpoint |
 | --- | --- | --- |
-| on-chip reducer | −376 ps | accumulator RAM read enable (fan-out) |
-| scheduler | −247 ps | queue RAM write data (write pointer with fan-outs of 18 and 118, then an adder) |
-| off-chip reducer | −245 ps | accumulator RAM read enable (fan-out) |
-| merger | −157 ps | release multiplier, second stage |
-| front end | −150 ps | row locate's stride product |
-| status | −58 ps | error log overflow flag (log count, a ripple of about 38 levels) |
-| landing buffer | −34 ps | waiter flags, from the line allocation (nets of 111 and 116 sinks) |
-| output | +128 ps | bitmap line |
-| on-chip tier | +247 ps | reorder buffer's head pointer |
-| placement | +268 ps | metadata stage |
-| read engine | +272 ps | beat count |
-| registers | +516 ps | ring RAM address |
+| optimizer | −1,214 ps | pair mask, from the staging's oldest-bag register through a net of 58 sinks (1.78 ns unbuffered), then 14 cells |
+| off-chip reducer | −574 ps | accumulator RAM read address (fan-out) |
+| on-chip reducer | −407 ps | FP32 adder's first stage in the combine tree (nets of up to 46 sinks) |
+| merger | −333 ps | FP32 adder's first stage (nets of 45 and 46 sinks) |
+| front end | −39 ps | offsets round register, from the weight request queue's pointer (nets of 56, 36 and 33 sinks) |
+| landing buffer | +24 ps | reader queue count |
+| output | +87 ps | write FIFO count |
+| scheduler | +100 ps | history index RAM write data |
+| status | +115 ps | error log entry |
+| on-chip tier | +124 ps | bank address |
+| placement | +338 ps | metadata stage |
+| read engine | +473 ps | beat count |
+| registers | +678 ps | ring RAM address |
 
 These figures leave out buffering, so they overstate the fan-out paths. The
 unit layouts below, which buffer and size every net, meet setup after
@@ -342,25 +338,36 @@ is the next step. Until then:
 These limit the rate, the timing margin or the area. None changes a result or an order.
 
 - Synthesis (`make synth`) meets 450 MHz by the layout estimate, with less
-  than 111 ps (5% of the period) to spare on seven paths of the top: +67 to
-  +73 ps on four paths from a reducer's INT8 scale register into its bias
-  register, and +102 to +106 ps from `i_rst_n` through the gate that closes
-  a port in reset to `s_axi_load_bvalid`, `s_axil_arready` and
-  `s_axi_load_rvalid`. The reset path takes the input and output budgets of
-  the block's constraints (30% of the period each). The estimate report
-  lists at most four paths of each kind, and all four register-to-register
-  paths it lists are under 111 ps, so more may exist. The figures of the
-  estimate move by 10 to 40 ps between syntheses of nearly the same RTL.
-- Under an ideal clock with unbuffered nets, four paths are logic depth and
+  than 111 ps (5% of the period) to spare on four paths of the top: +86 to
+  +95 ps from a reducer's INT8 scale register into its bias register. The
+  next paths the estimate lists run from `i_rst_n` through the gate that
+  closes a port in reset to `s_axi_load_bvalid`, `m_axi_tbl0_rready`,
+  `s_axil_wready` and `s_axi_load_rvalid` (+132 to +160 ps), and take the
+  input and output budgets of the block's constraints (30% of the period
+  each). The estimate report lists at most four paths of each kind, so
+  more register-to-register paths under 111 ps may exist. The figures of
+  the estimate move by 10 to 40 ps between syntheses of nearly the same RTL,
+  and a unit's figure under the ideal clock by up to 200 ps, because
+  synthesis folds a sum behind a select into one ripple add whenever its
+  own estimate meets.
+- Under an ideal clock with unbuffered nets, two paths are logic depth and
   are not restructured: the FP32 multiplier's second stage (about 30 levels
-  of shift decode, shift, normalize and round), the FP32 adder's second
-  stage (a 28-bit ripple add into the leading-zero count), the row locate's
-  16 by 16 stride product (about 35 levels ending in a ripple, −150 ps) and
-  the status unit's error log overflow flag (about 38 levels, −58 ps). A
-  carry-save form of the row locate product was written and checked on
-  random operands but not merged, for want of a full test run. The
-  accumulator RAMs' read enable and address (−376 ps) and the scheduler's
-  queue RAM write data (−247 ps) are fan-out.
+  of shift decode, shift, normalize and round) and the FP32 adder's first
+  and second stages (alignment shift, then a 28-bit ripple add into the
+  leading-zero count), which the reducers, merger and optimizer share. The
+  optimizer's pair mask (−1,214 ps), staging count and staging RAM read
+  enables (−1,015 and −1,075 ps) sit behind one unbuffered net of 58 to 60
+  sinks from the staging's oldest-bag register, which the optimizer's own
+  synthesis traces them to; with that net buffered its layout meets. The
+  accumulator RAMs' read address (−574 ps) and the front end's offsets
+  round register (−39 ps) are fan-out too. The optimizer's step has four
+  stages just short under the ideal clock (accumulate −83 ps, the
+  divider's shift stage −51 ps, update read pointer −50 ps, denominator
+  adder −46 ps). The row locate's stride product, the job
+  intake's vector count, the backward dispatcher's gradient address and the
+  backward walk's offset difference were restructured for the backward
+  path, and the tier's row queue head was given a one-hot copy, each now
+  with positive slack.
 - The FP32 multiplier's hand-written carry-save tree maps to 28% more cells
   than the multiplier that synthesis chose before (2,824 against 2,090
   cells), about 1% of the block's area over 144 multipliers.
