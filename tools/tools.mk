@@ -115,7 +115,7 @@ test-sim-kill: $(POPPY_TB)
 
 PNR_DIR        := $(BUILD)/pnr
 PNR_UNIT_ROOT  := $(PNR_DIR)/units
-PNR_UNITS      := msm_reducer msm_merger msm_frontend msm_landing msm_onchip msm_placement msm_rde \
+PNR_UNITS      := msm_reducer msm_optim msm_merger msm_frontend msm_landing msm_onchip msm_placement msm_rde \
                   msm_sched msm_output msm_status msm_regs
 PNR_PARAMS     := NUM_BANKS=2 LANDING_BYTES=16384
 PNR_JOBS       ?= 3
@@ -125,14 +125,16 @@ PNR_RTL        := $(filter %.sv %.v,$(shell cat $(RTL_F) 2>/dev/null))
 # each unit's parameters at the reduced size, as msm_top derives them
 pnr_params_msm_frontend := TIER_LINES=4096
 pnr_params_msm_onchip   := NUM_BANKS=2
+pnr_params_msm_optim    := NUM_BANKS=2
 pnr_params_msm_landing  := LANDING_BYTES=16384
 pnr_params_msm_rde      := LANDING_BYTES=16384
 pnr_params_msm_sched    := LANDING_BYTES=16384
 pnr_params_msm_regs     := LANDING_BYTES=16384
 
-# modules kept whole, each checked alone, because the reducer flat has no
-# answer within the equivalence budget
+# modules kept whole, each checked alone, because the reducer and the
+# optimizer flat would have no answer within the equivalence budget
 pnr_keep_msm_reducer := msm_fp32_add msm_fp32_mul msm_fp_unpack
+pnr_keep_msm_optim   := msm_fp32_add msm_fp32_mul msm_fp32_sqrt msm_fp32_div
 
 # cell libraries of the slow corner, then the macros, whose file sets no unit
 PNR_LIB_DIR    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
