@@ -148,8 +148,13 @@ PNR_EQ_LIBS    := $(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)
 PNR_EQ_WALL    ?= 3600
 PNR_EQ_RSS     ?= 4
 PNR_EQ_THREADS ?= 1
-PNR_SIM_TEST   ?= bf16_single_table
 PNR_SIM_SEED   ?= 1
+
+# directed tests on the whole netlist, each of which must pass; the planted
+# datapath faults run against the first
+PNR_SIM_TEST          ?= bf16_single_table
+PNR_SIM_BACKWARD_TEST ?= backward_adagrad_wide
+PNR_SIM_TESTS          = $(PNR_SIM_TEST) $(PNR_SIM_BACKWARD_TEST)
 
 .PHONY: pnr pnr-units pnr-report pnr-times pnr-synth pnr-gatesim pnr-gatesim-reset pnr-gatesim-test \
   pnr-gatesim-fault $(addprefix pnr-unit-,$(PNR_UNITS)) $(addprefix pnr-eqcheck-,$(PNR_UNITS))
@@ -353,7 +358,7 @@ $(PNR_NETLIST): $(PNR_RTL) $(RTL_F) syn/msm_top.sdc tools/synth.tcl
 
 # gate-level runs of the whole synthesized netlist with the kit's cell models
 # and the project's macro models: four-state from unknown values through
-# reset, once for each reset length, then the directed test in the two-state
+# reset, once for each reset length, then the directed tests in the two-state
 # harness from random values. The lengths are the testbench's default and the
 # specification's minimum of one cycle.
 PNR_RESET_CYCLES ?= 8 1
@@ -378,10 +383,14 @@ $(PNR_SIM_DIR)/obj/tb: $(PNR_NETLIST) $(DV_MODEL_SRC) $(DV_TB_SRC) $(DV_HEADERS)
 	  $(PNR_NETLIST) $(PNR_CELL_MODELS) $(shell cat $(MACROS_F)) $(abspath $(DV_TB_SRC) $(DV_MODEL_SRC)) \
 	  > $(PNR_SIM_DIR)/build.log 2>&1 || { tail -40 $(PNR_SIM_DIR)/build.log; exit 1; }
 
+# a crash or a run without its verdict fails as a failing test does
 pnr-gatesim-test: $(PNR_SIM_DIR)/obj/tb
-	set -o pipefail; $(PNR_SIM_DIR)/obj/tb +test=$(PNR_SIM_TEST) +seed=$(PNR_SIM_SEED) +verilator+rand+reset+2 \
-	  2>&1 | tee $(PNR_SIM_DIR)/$(PNR_SIM_TEST).log
-	grep -q '^PASS $(PNR_SIM_TEST) ' $(PNR_SIM_DIR)/$(PNR_SIM_TEST).log
+	status=0; for test in $(PNR_SIM_TESTS); do \
+	  log=$(PNR_SIM_DIR)/$$test.log; \
+	  $(PNR_SIM_DIR)/obj/tb +test=$$test +seed=$(PNR_SIM_SEED) +verilator+rand+reset+2 > $$log 2>&1; \
+	  if ! grep "^PASS $$test " $$log; then \
+	    grep -h -m5 'ERROR\|^FAIL' $$log; echo "FAIL $$test on the netlist, see $$log"; status=1; fi; \
+	done; exit $$status
 
 # planted faults: each copy of the netlist carries one fault from the list,
 # and the run named for it must end with the testbench's own failing verdict
