@@ -222,14 +222,15 @@ routing at the reduced size.
 
 Layout (`make pnr`) is done unit by unit at the reduced size, two tier
 banks and a 16 KB landing buffer from the same RTL. The whole reduced block
-is 1.5 million cells. Its last global route, on an earlier RTL, took over
+is 1.9 million cells. Its last global route, on an earlier RTL, took over
 an hour and left 13,431 tracks of overflow, so it was never routed in full. Each unit that
 `msm_top` instantiates is synthesized alone with the reduced-size
 parameters, laid out by the stock ASAP7 flow from `syn/pnr/unit.mk` (which
 includes `syn/pnr/config.mk`, and a unit's own file where it has one) and
 the one unit constraint file `syn/msm_unit.sdc`, and its routed netlist is
 proved equal to its RTL through its synthesized netlist. The reducer keeps
-its FP32 adders, multipliers and format unpack whole, each proved alone.
+its FP32 adders, multipliers and format unpack whole, and the optimizer its
+FP32 adders, multipliers, square root and divider, each proved alone.
 `msm_top` holds only wiring.
 
 The port budgets of `syn/msm_unit.sdc` split every path between two units
@@ -251,32 +252,43 @@ of each routed unit (`make pnr`, table by `make pnr-report`):
 
 | unit | cells | area um2 | util % | macros | setup WC ps | hold BC ps | setup BC ps | hold WC ps | unrouted | DRC | equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| msm_reducer | 621,307 | 82,048 | 50.0 | 108 | +37.2 | +9.8 | +417.0 | +76.9 | 0 | 0 | equivalent |
-| msm_merger | 152,057 | 42,880 | 48.3 | 21 | +176.0 | +18.8 | +519.2 | +84.7 | 0 | 0 | equivalent |
-| msm_frontend | 178,989 | 67,694 | 49.0 | 74 | +85.7 | +0.3 | +283.0 | +79.1 | 0 | 0 | equivalent |
-| msm_landing | 167,838 | 47,238 | 50.1 | 18 | +251.2 | +16.9 | +547.6 | +77.2 | 0 | 0 | equivalent |
-| msm_onchip | 119,941 | 121,231 | 46.4 | 54 | +74.0 | +13.5 | +290.8 | +55.2 | 0 | 0 | equivalent |
+| msm_reducer | 677,768 | 86,717 | 52.2 | 108 | +59.9 | +18.3 | +378.7 | +112.0 | 0 | 0 | equivalent |
+| msm_optim | 462,481 | 71,157 | 52.6 | 107 | +29.2 | +7.3 | +265.2 | +24.7 | 0 | 0 | equivalent |
+| msm_merger | 152,410 | 42,984 | 48.6 | 22 | +285.2 | +11.9 | +591.9 | +90.5 | 0 | 0 | equivalent |
+| msm_frontend | 269,686 | 88,272 | 49.4 | 102 | +111.0 | +1.2 | +274.3 | +65.8 | 0 | 0 | equivalent |
+| msm_landing | 167,337 | 47,378 | 50.1 | 18 | +234.8 | +10.0 | +534.9 | +73.5 | 0 | 0 | equivalent |
+| msm_onchip | 156,957 | 126,472 | 46.9 | 54 | +48.3 | +0.7 | +283.9 | +17.4 | 0 | 0 | equivalent |
 | msm_placement | 50,768 | 40,132 | 47.3 | 12 | +200.3 | +34.9 | +430.6 | +33.7 | 0 | 0 | equivalent |
-| msm_rde | 56,140 | 7,892 | 49.4 | 0 | +283.4 | +4.3 | +362.2 | +43.8 | 0 | 0 | equivalent |
-| msm_sched | 32,431 | 10,115 | 47.6 | 24 | +168.2 | +33.7 | +541.3 | +38.9 | 0 | 0 | equivalent |
-| msm_output | 21,955 | 4,004 | 54.7 | 12 | +293.2 | +21.6 | +368.6 | +28.5 | 0 | 0 | equivalent |
-| msm_status | 12,893 | 1,887 | 49.8 | 0 | +371.1 | +20.2 | +407.5 | +48.0 | 0 | 0 | equivalent |
-| msm_regs | 26,492 | 6,547 | 51.1 | 2 | +369.6 | +6.7 | +407.0 | +45.4 | 0 | 0 | equivalent |
+| msm_rde | 121,771 | 15,179 | 58.4 | 0 | +147.2 | +9.6 | +292.1 | +91.3 | 0 | 0 | equivalent |
+| msm_sched | 33,104 | 10,189 | 47.7 | 24 | +176.4 | +32.7 | +552.1 | +42.9 | 0 | 0 | equivalent |
+| msm_output | 24,261 | 4,229 | 56.7 | 12 | +160.4 | +34.0 | +309.1 | +19.3 | 0 | 0 | equivalent |
+| msm_status | 15,764 | 2,289 | 49.7 | 0 | +303.3 | +16.7 | +376.8 | +41.4 | 0 | 0 | equivalent |
+| msm_regs | 28,088 | 6,748 | 50.9 | 2 | +308.1 | +9.2 | +374.1 | +40.8 | 0 | 0 | equivalent |
 
 Cells leave out taps and fill; area is that of cells, taps and macros.
-Every unit was synthesized and laid out from scratch on the release 1.0 RTL, the
-units three at a time on two or three threads each; the reducer took 61
-minutes, the landing buffer 44 and the rest under 35 (`make pnr-times`).
-Every unit uses the same settings but five. The scheduler's macros take a
-6 um halo (`syn/pnr/msm_sched.mk`). The reducer, merger, landing buffer and
-front end repair hold to a 50 ps margin in place of 15 ps, because their
-earlier layouts came out of detailed route up to 21 ps short of hold at BC
-on their outputs, as the routed clock reached their registers earlier than
-the estimate that the repair works from. The front end's hold slack at BC
-(+0.3 ps) is the smallest of the block. The scheduler and front end failed
-their first layouts with 677 and 1,323 router violations at the pins of the
-128 x 64 register-file macro, and the scheduler again with 404 after a wider
-halo. The RAM wrapper now builds those arrays from 64 x 64 macros.
+Every unit was laid out on the final RTL, the units three at a time on two
+threads each. The reducer's flow took 31 minutes, the optimizer's 23 and
+the rest 16 or less (`make pnr-times`). The layouts are of one tree. A
+last `make pnr-units` over every unit but the front end, whose layout was
+then running, found the layouts up to date; it resynthesized the optimizer
+and the read engine to netlists equal to those laid out. The front end's
+GDS merge and the merger's and reducer's equivalence checks were rerun
+after the disk had filled during their first runs. Every
+unit uses the same settings but six. The scheduler's macros take a 6 um
+halo (`syn/pnr/msm_sched.mk`). The merger, landing buffer, front end and
+read engine repair hold to a 50 ps margin and the reducer to 80 ps, in
+place of 15 ps, because their layouts came out of detailed route up to
+21 ps short of hold at BC on their outputs (the reducer 3.6 ps short at
+50 ps, the read engine 8.1 ps short at 15 ps), as the routed clock reached
+their registers earlier than the estimate that the repair works from. The
+tier's hold slack at BC (+0.7 ps) and the front end's (+1.2 ps) are the
+smallest of the block, and the optimizer's setup slack at WC (+29.2 ps)
+the smallest. The optimizer's first layout, before its inputs from other
+units were registered, missed setup at WC by 378 ps on paths from a
+reducer's beat to the other reducer's ready. The scheduler and front end
+failed their first layouts at release 1.0 with 677 and 1,323 router
+violations at the pins of the 128 x 64 register-file macro, and the RAM
+wrapper now builds those arrays from 64 x 64 macros.
 
 The whole reduced block can still be laid out in one piece to global route
 (`make pnr-block`). Its last run, on an earlier RTL, ended global route with
@@ -284,12 +296,14 @@ setup +0.1 ps at WC and hold +13 ps at BC against the block's constraints,
 13,431 tracks over capacity, and no detailed route.
 
 Gate-level simulation of the whole reduced synthesized netlist (`make
-pnr-gatesim`, `make pnr-gatesim-fault`):
+pnr-synth`, 1.9 million cells in 8 minutes, then `make pnr-gatesim` and
+`make pnr-gatesim-fault`):
 
 | check | result |
 | --- | --- |
 | from X through an 8-cycle and a one-cycle reset | control outputs known and low in reset, known after, register reads known |
 | `bf16_single_table` on the netlist | passes |
+| `backward_adagrad_wide` on the netlist (Adagrad on 256-element FP32 rows of both tiers) | passes, 3,448 cycles |
 | planted netlist faults caught | 5 of 5, the reset faults on the interrupt and `rready` registers after the one-cycle reset only (see the known issues); the stop register's reset gating is shared with two other registers in this netlist, and its fault ties that shared gate |
 
 ## Known issues
