@@ -178,9 +178,9 @@ Verification:
 | figure | target | result | make target |
 | --- | --- | --- | --- |
 | pooled outputs bit-exact against the model | all | every vector of every test | `make test` |
-| lines of `rtl/` covered | 90% | 100.0% (3,095 of 3,095) on the release 1.0 RTL, reduced-size top build; not run since | `make coverage` |
-| branches of `rtl/` covered | 90% | 100.0% (1,245 of 1,245) on the release 1.0 RTL, reduced-size top build; not run since | `make coverage` |
-| cover properties reached | all | 23 of 23 on the release 1.0 RTL; not run since | `make coverage` |
+| lines of `rtl/` covered | 90% | 100.0% (4,449 of 4,449), reduced-size top build and every unit testbench | `make coverage` |
+| branches of `rtl/` covered | 90% | 100.0% (1,812 of 1,812), same run | `make coverage` |
+| cover properties reached | all | 44 of 44, among them the staging full on either reducer, a row of 1,024 or more references, consecutive rows sharing a state line, a write-ID pool empty and every skip cause | `make coverage` |
 | properties proved unbounded | all listed | read and write ID pools and merger in full; every landing property but the drain bound (see known issues) | `make prove` |
 | planted test bugs killed, proved equivalent or waived | every row | 65 rows: 56 killed (4 of them the planted proof faults), 7 proved equivalent, 2 waived, 0 open; m62 to m64 bring back m22, m36 and m57 | `make mutants` |
 
@@ -470,10 +470,13 @@ These are checks that were not run, were run with less reach than the design nee
   size.
 - Coverage (`make coverage`) is measured on the reduced-size top-level build,
   because the instrumented full-size model takes too long to compile, and is
-  not part of CI: its last run took 23 minutes with two jobs on the shared
-  machine, reusing unit testbenches built before. It needs the Python
-  packages that `.ci/run` installs (`build/venv/bin` on the path). It
-  predates the `feature_*` top-level tests. Verilator gives continuous
+  not part of CI: its last run, on the final RTL, took 19 minutes with
+  three jobs on the shared machine, reusing unit testbenches built before
+  (41 minutes from an empty build folder on an earlier tree). It needs the
+  Python packages that `.ci/run` installs (`build/venv/bin` on the path).
+  Three of its top-level runs stop on a full tier at the reduced size
+  (`sched_settings` seed 1, `random_bf16_sum` seeds 1 and 3), and their
+  counts up to the stop are merged. Verilator gives continuous
   assignments no line points, so the line figure counts `always` blocks and
   functions. The exclusions and their reasons are listed in the
   verification document.
