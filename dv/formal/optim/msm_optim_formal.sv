@@ -380,6 +380,368 @@ module msm_optim_formal
   f_pair_delivered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_delivered);
 
+  // Helper invariants for the induction. The staging's window holds the
+  // bags from the oldest unretired one on, the record slice the next ones,
+  // and each entry's target and state flags are set exactly when its
+  // reducers have sent the part and no beat of it waits in a slice. The
+  // slices hold consecutive beats of their streams just behind each
+  // stream's position.
+  localparam int ITEM_W = RBEAT_IDX_W + 1;
+
+  logic                   job_popped_r;
+  logic [PBEAT_IDX_W-1:0] grad_taken_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_popped_r <= 1'b0;
+      grad_taken_r <= '0;
+    end else begin
+      job_popped_r <= job_popped_r || u_dut.job_take;
+      if (u_dut.gb_take) begin
+        grad_taken_r <= u_dut.gb.beat_last ? '0 : grad_taken_r + 1'b1;
+      end
+    end
+  end
+
+  logic [BAG_SLOT_W-1:0] oldest_bag;
+  logic [     SEQ_W-1:0] window;
+  logic [     SEQ_W-1:0] on_dist;
+  logic [     SEQ_W-1:0] off_dist;
+  logic [     SEQ_W-1:0] gb_dist;
+  logic [     SEQ_W-1:0] staged;
+
+  assign oldest_bag = bag_of(retire_seq_r);
+  assign window     = rec_seq_r - retire_seq_r;
+  assign on_dist    = on_seq_r - retire_seq_r;
+  assign off_dist   = off_seq_r - retire_seq_r;
+  assign gb_dist    = gb_seq_r - retire_seq_r;
+  assign staged     = SEQ_W'(u_dut.u_stage.count_r);
+
+  function automatic logic [SEQ_W-1:0] ahead_of(input logic [BAG_SLOT_W-1:0] bag);
+    return SEQ_W'(BAG_SLOT_W'(bag - oldest_bag));
+  endfunction
+
+  function automatic logic record_ok(input upd_t record, input logic [SEQ_W-1:0] seq);
+    return record.kind == UPD_ROW && record.optim == optim_r && record.bag == bag_of(seq) &&
+        record.tier == tier_e'(tier_r[record.bag]) && record.fmt == fmt_of(record.bag) &&
+        record.dim == dim_of(record.bag);
+  endfunction
+
+  // record slice
+  logic rec_out_valid;
+  logic rec_spare_valid;
+  upd_t rec_out;
+  upd_t rec_spare;
+  logic rec_out_row;
+  logic rec_spare_row;
+  logic rec_job_held;
+
+  assign rec_out_valid = u_dut.u_rec_skid.out_valid_r;
+  assign rec_spare_valid = u_dut.u_rec_skid.spare_valid_r;
+  assign rec_out = u_dut.u_rec_skid.out_data_r;
+  assign rec_spare = u_dut.u_rec_skid.spare_data_r;
+  assign rec_out_row = rec_out_valid && rec_out.kind == UPD_ROW;
+  assign rec_spare_row = rec_spare_valid && rec_spare.kind == UPD_ROW;
+  assign rec_job_held    = (rec_out_valid && rec_out.kind == UPD_JOB)
+      || (rec_spare_valid && rec_spare.kind == UPD_JOB);
+
+  logic ok_h_records;
+
+  assign ok_h_records = (!rec_spare_valid || rec_out_valid)
+      && (!rec_out_valid || (rec_out.kind inside {UPD_JOB, UPD_ROW, UPD_END}
+                             && rec_out.optim == optim_r))
+      && (!rec_spare_valid || (rec_spare.kind inside {UPD_JOB, UPD_ROW, UPD_END}
+                               && rec_spare.optim == optim_r))
+      && window == staged + SEQ_W'(rec_out_row) + SEQ_W'(rec_spare_row)
+      && (!rec_out_row || record_ok(
+      rec_out, retire_seq_r + staged
+  )) && (!rec_spare_row || record_ok(
+      rec_spare, retire_seq_r + staged + SEQ_W'(rec_out_row)
+  )) && (!job_popped_r || (job_seen_r && u_dut.job_r.optim == optim_r)) &&
+      (!job_seen_r || job_popped_r || rec_job_held) && (!rec_out_valid || job_seen_r) &&
+      (!rec_out_row || job_popped_r) &&
+      (!rec_spare_row || job_popped_r || rec_out.kind == UPD_JOB) && (staged == '0 || job_popped_r);
+
+  // target slices
+  tbeat_t on_slot    [2];
+  logic   on_slot_ok [2];
+  tbeat_t off_slot   [2];
+  logic   off_slot_ok[2];
+
+  assign on_slot[0]     = u_dut.u_on_skid.out_data_r;
+  assign on_slot[1]     = u_dut.u_on_skid.spare_data_r;
+  assign on_slot_ok[0]  = u_dut.u_on_skid.out_valid_r;
+  assign on_slot_ok[1]  = u_dut.u_on_skid.spare_valid_r;
+  assign off_slot[0]    = u_dut.u_off_skid.out_data_r;
+  assign off_slot[1]    = u_dut.u_off_skid.spare_data_r;
+  assign off_slot_ok[0] = u_dut.u_off_skid.out_valid_r;
+  assign off_slot_ok[1] = u_dut.u_off_skid.spare_valid_r;
+
+  // place of an item in its bag's sequence on the off-chip stream
+  function automatic logic [ITEM_W-1:0] off_place(input tbeat_t item);
+    logic [BAG_SLOT_W-1:0] bag;
+
+    bag = item.bag;
+    if (item.state) begin
+      return state_first_r[bag] || tier_e'(tier_r[bag]) != TIER_OFF ? '0 :
+          ITEM_W'(target_last(bag)) + 1'b1;
+    end
+    return ITEM_W'(item.beat) + ITEM_W'(state_first_r[bag] && optim_r == OPT_ADAGRAD);
+  endfunction
+
+  logic [ITEM_W-1:0] off_env_place;
+
+  assign off_env_place = ITEM_W'(off_st_done_r) + (off_tgt_done_r ? ITEM_W'(target_last(
+      off_bag
+  )) + 1'b1 : ITEM_W'(off_beat_r));
+
+  logic ok_h_streams;
+
+  always_comb begin
+    ok_h_streams = on_dist <= window && off_dist <= window && gb_dist <= window;
+
+    // on-chip stream position
+    if (on_beat_r > target_last(on_bag) || (on_beat_r != '0 && (!on_here || on_skip))) begin
+      ok_h_streams = 1'b0;
+    end
+
+    // off-chip stream position
+    if (!off_here && (off_beat_r != '0 || off_tgt_done_r || off_st_done_r)) begin
+      ok_h_streams = 1'b0;
+    end
+    if ((!off_has_tgt && (off_tgt_done_r || off_beat_r != '0)) || (!off_has_st && off_st_done_r)) begin
+      ok_h_streams = 1'b0;
+    end
+    if (off_tgt_done_r ? off_beat_r != target_last(
+            off_bag
+        ) + 1'b1 : off_beat_r > target_last(
+            off_bag
+        )) begin
+      ok_h_streams = 1'b0;
+    end
+    if (state_first_r[off_bag] && off_has_st && !off_st_done_r && (off_beat_r != '0 || off_tgt_done_r)) begin
+      ok_h_streams = 1'b0;
+    end
+    if (!state_first_r[off_bag] && off_has_tgt && !off_tgt_done_r && off_st_done_r) begin
+      ok_h_streams = 1'b0;
+    end
+    if (off_here && !off_want_st && !off_want_tgt && (off_has_tgt || off_has_st)
+        && !(off_slot_ok[0] && off_slot[0].bag == off_bag)
+        && !(off_slot_ok[1] && off_slot[1].bag == off_bag)) begin
+      ok_h_streams = 1'b0;
+    end
+
+    // gradient stream position
+    if (gb_beat_r > grad_last(gb_bag) || (gb_beat_r != '0 && !gb_here)) begin
+      ok_h_streams = 1'b0;
+    end
+  end
+
+  logic ok_h_on_slots;
+
+  always_comb begin
+    ok_h_on_slots = !on_slot_ok[1] || on_slot_ok[0];
+    for (int slot = 0; slot < 2; slot++) begin
+      tbeat_t beat;
+      logic [SEQ_W-1:0] ahead;
+      logic [SEQ_W-1:0] next_ahead;
+      logic [RBEAT_IDX_W-1:0] next_beat;
+
+      beat  = on_slot[slot];
+      ahead = ahead_of(beat.bag);
+      if (on_slot_ok[slot]) begin
+        if (beat.state || tier_e'(tier_r[beat.bag]) != TIER_ON || beat.fmt != fmt_of(
+                beat.bag
+            ) || beat.beat > target_last(
+                beat.bag
+            ) || beat.beat_last != (beat.beat == target_last(
+                beat.bag
+            )) || ahead >= window ||
+                !(ahead < on_dist || (ahead == on_dist && beat.beat < on_beat_r))) begin
+          ok_h_on_slots = 1'b0;
+        end
+
+        // the next beat of the stream waits in the spare slot or is the stream's own
+        if (slot == 0 && on_slot_ok[1]) begin
+          next_ahead = ahead_of(on_slot[1].bag);
+          next_beat  = on_slot[1].beat;
+        end else begin
+          next_ahead = on_dist;
+          next_beat  = on_beat_r;
+        end
+        if (beat.beat_last ? !(next_ahead > ahead && next_beat == '0)
+                           : !(next_ahead == ahead && next_beat == beat.beat + 1'b1)) begin
+          ok_h_on_slots = 1'b0;
+        end
+      end
+    end
+  end
+
+  logic ok_h_off_slots;
+
+  always_comb begin
+    ok_h_off_slots = !off_slot_ok[1] || off_slot_ok[0];
+    for (int slot = 0; slot < 2; slot++) begin
+      tbeat_t item;
+      logic [SEQ_W-1:0] ahead;
+
+      item  = off_slot[slot];
+      ahead = ahead_of(item.bag);
+      if (off_slot_ok[slot]) begin
+        if (ahead >= window || !(ahead < off_dist || (ahead == off_dist && off_place(
+                item
+            ) < off_env_place))) begin
+          ok_h_off_slots = 1'b0;
+        end
+        if (item.state ? optim_r != OPT_ADAGRAD || item.beat != '0 || !item.beat_last
+                       : tier_e'(tier_r[item.bag]) != TIER_OFF || item.fmt != fmt_of(
+                item.bag
+            ) || item.beat > target_last(
+                item.bag
+            ) || item.beat_last != (item.beat == target_last(
+                item.bag
+            ))) begin
+          ok_h_off_slots = 1'b0;
+        end
+
+        // a target beat that is not the last is followed by the next one
+        if (!item.state && !item.beat_last) begin
+          if (slot == 0 && off_slot_ok[1]) begin
+            if (off_slot[1].bag != item.bag || off_slot[1].state
+                || off_slot[1].beat != item.beat + 1'b1) begin
+              ok_h_off_slots = 1'b0;
+            end
+          end else if (!(ahead == off_dist && !off_tgt_done_r && off_beat_r == item.beat + 1'b1)) begin
+            ok_h_off_slots = 1'b0;
+          end
+        end
+      end
+    end
+    if (off_slot_ok[1] && !(ahead_of(
+            off_slot[0].bag
+        ) < ahead_of(
+            off_slot[1].bag
+        ) || (off_slot[0].bag == off_slot[1].bag && off_place(
+            off_slot[0]
+        ) < off_place(
+            off_slot[1]
+        )))) begin
+      ok_h_off_slots = 1'b0;
+    end
+  end
+
+  // gradient slice: the oldest bag's next beat first, then consecutive beats
+  gbeat_t gb_slot   [2];
+  logic   gb_slot_ok[2];
+
+  assign gb_slot[0]    = u_dut.u_gb_skid.out_data_r;
+  assign gb_slot[1]    = u_dut.u_gb_skid.spare_data_r;
+  assign gb_slot_ok[0] = u_dut.u_gb_skid.out_valid_r;
+  assign gb_slot_ok[1] = u_dut.u_gb_skid.spare_valid_r;
+
+  logic ok_h_gb_slots;
+
+  always_comb begin
+    logic [SEQ_W-1:0] ahead;
+    logic [PBEAT_IDX_W-1:0] beat;
+
+    ok_h_gb_slots = (!gb_slot_ok[1] || gb_slot_ok[0]) && grad_taken_r <= grad_last(oldest_bag);
+    ahead = '0;
+    beat = grad_taken_r;
+    for (int slot = 0; slot < 2; slot++) begin
+      if (gb_slot_ok[slot]) begin
+        if (ahead_of(
+                gb_slot[slot].bag
+            ) != ahead || gb_slot[slot].beat != beat || ahead >= window ||
+                gb_slot[slot].beat_last != (beat == grad_last(
+                gb_slot[slot].bag
+            ))) begin
+          ok_h_gb_slots = 1'b0;
+        end
+        if (gb_slot[slot].beat_last) begin
+          ahead = ahead + 1'b1;
+          beat  = '0;
+        end else begin
+          beat = beat + 1'b1;
+        end
+      end
+    end
+    if (gb_dist != ahead || gb_beat_r != beat) begin
+      ok_h_gb_slots = 1'b0;
+    end
+  end
+
+  // staging window and flags, and no flag of a bag still in the record slice
+  function automatic logic on_has(input logic [BAG_SLOT_W-1:0] bag);
+    return (on_slot_ok[0] && on_slot[0].bag == bag) || (on_slot_ok[1] && on_slot[1].bag == bag);
+  endfunction
+
+  function automatic logic off_has(input logic [BAG_SLOT_W-1:0] bag, input logic state);
+    return (off_slot_ok[0] && off_slot[0].bag == bag && off_slot[0].state == state)
+        || (off_slot_ok[1] && off_slot[1].bag == bag && off_slot[1].state == state);
+  endfunction
+
+  logic ok_h_window;
+
+  always_comb begin
+    ok_h_window = staged <= SEQ_W'(STAGE_ENTRIES)
+        && (staged == '0 || u_dut.u_stage.oldest_r == oldest_bag);
+    for (int ahead = 0; ahead < 16; ahead++) begin
+      logic [BAG_SLOT_W-1:0] bag;
+      logic [STAGE_IDX_W-1:0] entry;
+      logic tgt_in;
+      logic st_in;
+
+      bag = oldest_bag + BAG_SLOT_W'(ahead);
+      entry = bag[STAGE_IDX_W-1:0];
+      tgt_in = tier_e'(tier_r[bag]) == TIER_ON ? on_dist > SEQ_W'(ahead) && !on_has(bag) :
+          (off_dist > SEQ_W'(ahead) || (off_dist == SEQ_W'(ahead) && off_tgt_done_r)) &&
+          !off_has(bag, 1'b0);
+      st_in = optim_r == OPT_ADAGRAD
+          && (off_dist > SEQ_W'(ahead) || (off_dist == SEQ_W'(ahead) && off_st_done_r))
+          && !off_has(bag, 1'b1);
+      if (SEQ_W'(ahead) < staged) begin
+        if (!u_dut.u_stage.ent_valid_r[entry] || u_dut.u_stage.ent_bag_r[entry] != bag
+            || u_dut.u_stage.ent_rec_r[entry].tier != tier_e'(tier_r[bag])
+            || u_dut.u_stage.ent_rec_r[entry].fmt != fmt_of(
+                bag
+            ) || u_dut.u_stage.ent_rec_r[entry].dim != dim_of(
+                bag
+            ) || u_dut.u_stage.ent_tgt_done_r[entry] != tgt_in ||
+                u_dut.u_stage.ent_st_done_r[entry] != st_in) begin
+          ok_h_window = 1'b0;
+        end
+      end else if (SEQ_W'(ahead) < window && (tgt_in || st_in)) begin
+        ok_h_window = 1'b0;
+      end
+      if (ahead < STAGE_ENTRIES && SEQ_W'(ahead) >= staged && u_dut.u_stage.ent_valid_r[entry]) begin
+        ok_h_window = 1'b0;
+      end
+    end
+  end
+
+  // pair stage against the gradient slice and the retired bags
+  logic ok_h_pair;
+
+  assign ok_h_pair = (pair_valid ? pair_beat == pair_expect_r
+      && (pair_last ? grad_taken_r == '0 && pair_seq_r == retire_seq_r - 1'b1
+                    : grad_taken_r == pair_beat + 1'b1 && pair_seq_r == retire_seq_r)
+      : pair_expect_r == grad_taken_r && pair_seq_r == retire_seq_r)
+      && (grad_taken_r == '0 || u_dut.head_valid);
+
+  always_comb begin
+    if (i_rst_n) begin
+      h_records : assert (ok_h_records);
+      h_streams : assert (ok_h_streams);
+      h_on_slots : assert (ok_h_on_slots);
+      h_off_slots : assert (ok_h_off_slots);
+      h_gb_slots : assert (ok_h_gb_slots);
+      h_window : assert (ok_h_window);
+      h_pair : assert (ok_h_pair);
+      h_properties : assert (ok_order && ok_record && ok_delivered);
+    end
+  end
+
   // The second pass is cut, so it frees buffer places and bags at will, but
   // never more than the first pass has put in.
   e_freed :

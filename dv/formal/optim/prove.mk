@@ -1,7 +1,8 @@
 # The optimizer's target staging at its own eight entries with one tracked
-# bag, and the whole optimizer, bounded, with its record queue, staging RAM
-# and datapath after pairing cut.
-OPTIM_TASKS := admit admit_cover pair_stage pair_stage_cover pair pair_cover
+# bag, and the whole optimizer with its record queue, staging RAM and
+# datapath after pairing cut, by induction and bounded with the RTL's own
+# assertions.
+OPTIM_TASKS := admit admit_cover pair_stage pair_stage_cover pair pair_bmc pair_cover
 PROVE_TASKS += $(addprefix optim.,$(OPTIM_TASKS))
 PROVE_OPTIM_SOURCES := $(wildcard rtl/msm_optim*.sv) rtl/common/msm_ram_1r1w.sv rtl/common/msm_fifo.sv \
                        rtl/common/msm_skid.sv $(wildcard rtl/macros/fakeregfile_*.sv) $(wildcard $(PROVE_DIR)/optim/*)
