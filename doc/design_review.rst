@@ -355,8 +355,8 @@ worked through its meeting points with the forward units.
        a reducer waiting on the staging still hands over earlier partials.
      - Top-level ``backward_staging`` (groups of 16 on-chip targets ahead of
        an off-chip one); ``optim-test`` with on-chip targets far ahead;
-       ``reducer-test`` with the staging closed for long stretches. The
-       pairing proof is planned.
+       ``reducer-test`` with the staging closed for long stretches; the
+       proofs ``optim.admit``, ``optim.pair_stage`` and ``optim.pair``.
    * - 25
      - Gradients laid out as a memory-mode output: a table with 8-line FP32
        gradients beside one with 1-line gradients gives a 576-byte sample

@@ -463,8 +463,6 @@ Planned
 
 The following are planned and not yet done:
 
-- a proof that the optimizer's staging pairs every bag with its gradient
-  (row 24 of the design review rests on simulation until then)
 - coverage with the optimizer (``msm_optim``) and the other new unit
   testbenches, and a coverage run on the RTL of the backward path
 - a new mutant draw over the lines that the backward path added or changed
@@ -926,9 +924,14 @@ checker bound into the unit testbench, so simulation checks them too.
        slices and state word, and only once all of them are in
      - unbounded
    * - ``optim.pair``
-     - abc bmc3
+     - k-induction, Bitwuzla
      - whole optimizer: gradient beats pair in bag order with the bag's own
        record, once its target and state lines have been taken
+     - unbounded
+   * - ``optim.pair_bmc``
+     - abc bmc3
+     - the same with the assertions of ``msm_optim``, the staging and the
+       input slices
      - bounded, 14 cycles from reset
    * - ``optim.admit_cover``, ``optim.pair_stage_cover``, ``optim.pair_cover``
      - cover
@@ -1267,15 +1270,35 @@ off-chip FP32 Adagrad bag read at its fourth slice.
 ``optim.pair`` builds the whole optimizer (``msm_optim``) with its record
 queue, the staging RAM, the sum of squares, the step, the second pass and the
 write-back cut, so records come at the queue's output and the cut second pass
-frees buffer places and bags at will, never more than were put in. Bags carry
-any tier, FP32 or BF16 and 16 to 64 elements, the reducers and the merger
-stall at will, and the off-chip reducer sends a bag's state line before or
-after its target. It is checked that the pair stage takes the bags in bag
-order, each once, with its beats in order and the last one flagged, each
-with the bag's own record, and only after the bag's target and state line
-have been taken from their reducers. It is a bounded check of 14 cycles from
-reset, which reaches the third bag. PDR had not decided it after 5 minutes,
-and a bounded run of 15 cycles would take several minutes more.
+frees buffer places and bags at will. Bags carry any tier, FP32 or BF16 and
+16 to 64 elements, the reducers and the merger stall at will, and the
+off-chip reducer sends a bag's state line before or after its target. It is
+proved that the pair stage takes the bags in bag order, each once, with its
+beats in order and the last one flagged, each with the bag's own record, and
+only after the bag's target and state line have been taken from their
+reducers.
+
+The inputs follow the optimizer's interfaces: a job record comes first, the
+bag records follow in bag order, the reducers and the merger send each bag's
+beats in bag order, and every record and beat is held until taken. Every job
+has the optimizer of the run. Jobs never share the staging, because a job's
+end record leaves only once its last bag has, and ``a_job_between_jobs``
+checks in simulation that a job record is taken only with no bag live. The
+freed buffer places and bags of the cut second pass are left free, because
+they only hold gradient beats back.
+
+The 1-induction holds with helper invariants in the wrapper. The staging's
+window holds the bags from the oldest unretired one on, each entry with its
+bag's record, and the record slice holds the next records. An entry's target
+and state flags are set exactly when the reducers have sent that part of its
+bag and no beat of it waits in an input slice, and no bag still in the
+record slice has either part complete. Each input slice holds consecutive
+beats just behind its stream's position, the gradient slice from the oldest
+bag's next beat, and the pair stage agrees with the retired bags and the
+gradient beats taken. The assertions of the RTL are left out of the
+induction. ``optim.pair_bmc`` checks them with the same properties, without
+the helper invariants and with the second pass freeing no more than was put
+in, for 14 cycles from reset, which reaches the third bag.
 ``optim.pair_cover`` reaches the third bag of an Adagrad job paired in step 11
 and a full window with both reducers offering in step 12.
 
@@ -1303,13 +1326,16 @@ One run of ``make prove-optim``, one task after another, gave these results.
      - 1 s
    * - ``optim.pair_stage``
      - proved
-     - 1 min 24 s
+     - 1 min 19 s
    * - ``optim.pair``
+     - proved
+     - 2 min 30 s
+   * - ``optim.pair_bmc``
      - passed, 14 cycles
-     - 1 min 25 s
+     - 1 min 48 s
    * - ``optim.admit_cover``, ``optim.pair_stage_cover``, ``optim.pair_cover``
      - every cover reached, by step 12
-     - 1 s to 3 s each
+     - 1 s to 6 s each
 
 Every index reduced once per bag
 --------------------------------
