@@ -315,29 +315,23 @@ be.
 
 ### Training backward path
 
-The backward path is built and passes its top-level tests, and its closure
-is the next step. Until then:
-
-- Not proved: that the optimizer pairs every bag's target, state and
-  gradient exactly once and in bag order with targets from both reducers in
-  any interleaving, and that the staging never admits a bag at or beyond the
-  oldest unretired bag plus eight. Both are concurrent assertions in
-  `msm_optim` and checked by simulation only. The write-ID pool is proved
-  for one table port at four IDs (`rde.wpool`).
-- No mutant has been drawn over the lines the backward path added or
-  changed. Six rows of the table follow their lines through those changes
-  with the same faults.
-- Coverage was not run on this RTL, the front-end, reducer and optimizer
-  unit testbenches are not part of it, and the backward tests have not run
-  at the reduced size.
-- Full-size synthesis and the unit layouts were not run with `msm_optim` or
-  the changed units, so their timing at 450 MHz is unknown. The optimizer's
-  staging ready depends in the same cycle on the bag field of the reducer's
-  beat, a path between two units that is not launched from a register at
-  the border, as every other unit-to-unit path is. The scalar step carries
-  the learning rate, epsilon and state along its 38 stages, about 3,000
-  registers that a job-constant learning rate and epsilon would not need.
-- `msm_frontend` (925 lines, most of them wiring and declarations) and
+- The proofs of the backward path run at small sizes. The optimizer's
+  pairing (`optim.pair`) is proved by induction on the whole optimizer with
+  its FP datapath cut, with one restriction beyond the interface: every job
+  of a run has the same optimizer (SGD or Adagrad). Jobs never share the
+  staging, which `a_job_between_jobs` checks in simulation only. The
+  write-ID proofs take four IDs a port; the full 64-ID pair was still
+  undecided after 15 minutes and is not in the suite. The return of every
+  write ID (`rde.wlive`, within 13 cycles) is proved only for bursts of up
+  to four beats, AW and W stalls of at most one cycle and responses within
+  four cycles; simulation checks a bound of 24 of the port's own cycles
+  with no such limit. No write-ID proof covers a reset in mid-traffic.
+- The optimizer's and the tier's clock trees are unbalanced in their
+  layouts: macros are clocked at about 317 ps and registers at 674 ps (WC),
+  and the ports take the mean insertion delay, so about 55,000 hold buffers
+  went onto the optimizer's inputs. Timing the ports at the registers' own
+  mean would avoid them, but changes the method of every unit.
+- `msm_frontend` (928 lines, most of them wiring and declarations) and
   `msm_onchip` (826 lines with its assertions) are past the size at which a
   module is usually split.
 - A tier line whose word turns uncorrectable between the target row's read
@@ -422,12 +416,13 @@ These are checks that were not run, were run with less reach than the design nee
   known values from registers that were reset, and the ports are closed by
   `i_rst_n` while it is held. A lost reset that reaches no control output
   and no register read is not seen by the reset check.
-- The hold margin of the layout is 15 ps at BC, and 50 ps in the reducer,
-  merger, landing buffer and front end, whose routed clocks came out earlier
-  than the estimate the repair works from. The front end meets hold at BC by
-  0.3 ps only. The macros have one Liberty view, read at
-  both corners, and the BC library has no A to Y arcs for XOR2 and XNOR2, so
-  those arcs are not timed at BC.
+- The hold margin of the layout is 15 ps at BC, 50 ps in the merger,
+  landing buffer, front end and read engine and 80 ps in the reducer, whose
+  routed clocks came out earlier than the estimate the repair works from.
+  The tier meets hold at BC by 0.7 ps and the front end by 1.2 ps only.
+  The macros have one Liberty view, read at both corners, and the BC
+  library has no A to Y arcs for XOR2 and XNOR2, so those arcs are not
+  timed at BC.
 - The landing buffer's drain bound (every credit back within 604 cycles of
   quiet inputs) is not proved with the full credit pool: the induction step
   of its work count did not finish in 20 minutes with Bitwuzla, nor in 15
