@@ -354,7 +354,9 @@ worked through its meeting points with the forward units.
        in order, every bag delivers exactly one target and one gradient, and
        a reducer waiting on the staging still hands over earlier partials.
      - Top-level ``backward_staging`` (groups of 16 on-chip targets ahead of
-       an off-chip one); ``optim-test`` with on-chip targets far ahead;
+       an off-chip one), ``backward_staging_long_onchip`` and
+       ``backward_staging_long_offchip`` (the staging full with a target
+       waiting from each reducer); ``optim-test`` with on-chip targets far ahead;
        ``reducer-test`` with the staging closed for long stretches; the
        proofs ``optim.admit``, ``optim.pair_stage`` and ``optim.pair``.
    * - 25
@@ -377,7 +379,8 @@ worked through its meeting points with the forward units.
      - medium
      - A backward bag holds up to 16,777,215 references, fetched in chunks,
        and the close record's row counts are 24 bits wide.
-     - Top-level ``backward_every_sample``, on each tier.
+     - Top-level ``backward_every_sample``, on each tier, and
+       ``backward_long_bags`` (rows of 1,023 to 2,049 references).
    * - 27
      - A reset shared with the peers arrives while an off-chip row has two of
        its five write beats sent and an on-chip row three of five lines
@@ -411,8 +414,9 @@ worked through its meeting points with the forward units.
        as one line per unique row and written as one beat with a 4-byte
        strobe.
      - Top-level ``backward_adagrad_wide`` (256-element FP32 rows on both
-       tiers), ``backward_one_beat_rows`` and ``backward_duplicate_refs``
-       (consecutive rows sharing state lines).
+       tiers), ``backward_one_beat_rows``, ``backward_duplicate_refs`` and
+       ``backward_state_lines`` (consecutive rows sharing state lines, also
+       across a table boundary).
 
 Invariants
 ----------

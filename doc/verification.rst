@@ -458,17 +458,6 @@ below.
      - 241 to 343 cycles a seed with two skip terms, and the log overflowed
        on every seed
 
-Planned
--------
-
-The following are planned and not yet done:
-
-- coverage with the optimizer (``msm_optim``) and the other new unit
-  testbenches, and a coverage run on the RTL of the backward path
-- a new mutant draw over the lines that the backward path added or changed
-- full-size synthesis with the optimizer, and layout of the new and changed
-  units
-
 Coverage
 ========
 
