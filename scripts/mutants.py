@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Draw, apply and run the one-line RTL mutants of dv/mutants/mutants.tsv.
 
-draw  picks candidate lines with shuf on a fixed seed and writes the table
+draw  picks candidate lines with shuf on a fixed seed and writes the table (with --since, only
+      the lines added or changed since a base revision)
 dry   applies every row to its own copy of the tree and checks the old text
 run   applies every row and runs its target, or its proof where it has one, and prints the
       counts (--record fills the result column)
@@ -52,6 +53,8 @@ UNITS = [
     ("merger", r"msm_merger\w*", "test-sim-all", True),
     ("rde", r"msm_rde\w*", "test-sim-all", True),
     ("top", r"msm_top", "test-sim-all", True),
+    ("optim", r"msm_optim\w*", "optim-test", True),
+    ("fpu-opt", r"msm_(fp32_(sqrt|div)|fp_pack|radix4_digit)", "fpu-opt-test", True),
 ]
 # the package holds no unit logic and the reciprocal table is generated
 SKIP_FILES = {"msm_pkg.sv", "msm_recip_rom.sv"}
@@ -273,6 +276,21 @@ def mutate(code, start):
     return None
 
 
+def changed_lines(base, rev):
+    """Line numbers at rev of the lines under rtl/ that were added or changed since base, by file."""
+    diff = subprocess.run(["git", "diff", "-U0", "--no-prefix", base, rev, "--", "rtl/"], cwd=ROOT,
+                          check=True, capture_output=True, text=True).stdout
+    changed, path = {}, None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            path = None if line == "+++ /dev/null" else line[4:]
+        elif line.startswith("@@") and path:
+            match = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+            first, count = int(match.group(1)), int(match.group(2) or 1)
+            changed.setdefault(path, set()).update(range(first, first + count))
+    return changed
+
+
 def read_table():
     rows, header = [], []
     for line in TABLE.read_text().splitlines():
@@ -313,8 +331,15 @@ def draw(args):
     rev = subprocess.run(["git", "rev-parse", "--short=12", args.rev], cwd=ROOT, check=True,
                          capture_output=True, text=True).stdout.strip()
     pool, counts = {}, {}
-    listing = subprocess.run(["git", "ls-tree", "--name-only", rev, "rtl/"], cwd=ROOT, check=True,
-                             capture_output=True, text=True).stdout.split()
+    # a draw since a base revision reads the changed files of rtl/ and rtl/common alone
+    if args.since:
+        base = subprocess.run(["git", "rev-parse", "--short=12", args.since], cwd=ROOT, check=True,
+                              capture_output=True, text=True).stdout.strip()
+        changed = changed_lines(base, rev)
+        listing = [name for name in changed if Path(name).parent.as_posix() in ("rtl", "rtl/common")]
+    else:
+        listing = subprocess.run(["git", "ls-tree", "--name-only", rev, "rtl/"], cwd=ROOT, check=True,
+                                 capture_output=True, text=True).stdout.split()
     for rel in sorted(name for name in listing if name.endswith(".sv")):
         if Path(rel).name in SKIP_FILES:
             continue
@@ -322,6 +347,8 @@ def draw(args):
         text = subprocess.run(["git", "show", f"{rev}:{rel}"], cwd=ROOT, check=True,
                               capture_output=True, text=True).stdout
         for number, code, start, kind in candidates(text):
+            if args.since and number not in changed[rel]:
+                continue
             found = mutate(code, start)
             if found and found[0] in CONDITION_OPERATORS:
                 kind = "control"
@@ -353,7 +380,12 @@ def draw(args):
     if any(left.values()):
         sys.exit(f"mutants: quotas not filled: {[key for key, value in left.items() if value]}")
     quota = f" --quota {args.quota}" if args.quota else ""
-    how = f"scripts/mutants.py draw --rev {rev} --seed {args.seed}{quota}, which runs: {command}"
+    since = f" --since {base}" if args.since else ""
+    count = f" --count {args.count}" if args.count != 30 and not args.quota else ""
+    how = (f"scripts/mutants.py draw --rev {rev}{since} --seed {args.seed}{count}{quota}, "
+           f"which runs: {command}")
+    if args.since:
+        how += f", over the lines that git diff -U0 {base} {rev} -- rtl/ adds or changes"
     header = read_table()[0] if existing else [
         "# Deliberate test bugs, each planted in a copy of the design and never in the product.",
         f"# Drawn with {how}",
@@ -631,6 +663,8 @@ def main():
     drawing.add_argument("--seed", default=SEED)
     drawing.add_argument("--count", type=int, default=30)
     drawing.add_argument("--append", action="store_true")
+    drawing.add_argument("--since", default="",
+                         help="draw only from the lines added or changed since this revision")
     drawing.add_argument("--quota", default="", help="rows per unit, as unit=N,unit=N, instead of shares")
     dry = sub.add_parser("dry")
     dry.set_defaults(dry=True)
