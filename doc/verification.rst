@@ -251,6 +251,46 @@ beyond that.
        below the gradient's lines) or a misaligned array in the second
        descriptor, then a good job
      - the five jobs aborted with ``table_bad`` between good ones
+   * - ``backward_staging_long_onchip``
+     - 40 on-chip targets in FP16 and FP32 with 12 to 16 references of their
+       own each (4 to 6 at the reduced size), at 400 to 600 cycles of table
+       latency
+     - as above, and the first gradient read of some bag at least 150 cycles
+       before the state write of the bag eight places earlier, so that a
+       target of the on-chip reducer met a full staging
+   * - ``backward_staging_long_offchip``
+     - 48 off-chip targets with 10 to 16 references of their own each and
+       factors, both write channels held until the read buses have been
+       quiet for 1,500 cycles
+     - as above, no write burst taken while held, and reads resuming after
+       the release, so that a target of the off-chip reducer met a full
+       staging
+   * - ``backward_long_bags``
+     - unique rows of 1,023, 1,024, 1,025 and 2,049 references on both
+       tiers, 1,024 and 1,025 copies of one gradient row, and short rows
+       between them
+     - as above
+   * - ``backward_state_lines``
+     - two Adagrad jobs over runs of adjacent rows whose state words share
+       lines, with the state arrays of three tables back to back, so that a
+       line is shared across a table boundary and across the row of a fourth
+       table
+     - as above, the second job reading the states the first one wrote
+   * - ``backward_write_id_pool``
+     - SGD over 384 one-line off-chip rows with one one-line gradient each,
+       write responses after 2,000 to 2,500 cycles
+     - as above, and all 64 write IDs of each port in flight, never more
+   * - ``backward_skip_causes``
+     - 19 short jobs in turn, each with one skip cause alone: ``ref_bad``,
+       ``row_order``, ``target_fmt``, ``stride_short``, ``row_addr`` (page,
+       tier end, beyond the table), ``bag_bad`` (decreasing offsets, more
+       than 16,777,215 references), ``csr_resp`` (each of the four arrays),
+       ``row_resp`` (target, state line, gradient), ``ecc_uncorr`` and
+       ``wr_resp`` (row and state write)
+     - after each job its status, log entries and counters, the lines of
+       every row it left unwritten, and no table-port read of a line of a
+       row that failed a row check or of a gradient row whose reference is
+       at or above ``G`` or came in a failed beat
    * - ``random_backward_stream``
      - ten forward and backward jobs over three shared tables of random D,
        format (INT8 included) and tier, queued a few at a time, with random
@@ -298,8 +338,9 @@ with the model's ``g``. ``dv/py/grad_check.py`` checks each element against
 the float64 sum of its terms within ``(n - 1) * 2^-24`` of the sum of
 absolute values, which holds for any addition order. ``make dv-grad-check``
 runs the tests of ``DV_GRAD_TESTS`` (``backward_formats``,
-``backward_every_sample``, ``backward_duplicate_refs`` and
-``random_backward_stream``) with dumps and checks each one.
+``backward_every_sample``, ``backward_duplicate_refs``,
+``random_backward_stream`` and ``backward_long_bags``) with dumps and checks
+each one.
 
 ``make grad-check-selftest`` runs the checker on records whose ``g`` is
 emulated with SoftFloat in the specification's order, on 60 records spoiled
@@ -321,8 +362,9 @@ Unit tests
      - ten jobs, forward and backward mixed (SGD and Adagrad, FP32 and BF16
        gradients, tables on both tiers with every target fault, row order
        faults, decreasing offsets, error responses on array lines, a bad
-       gradient layout) on seeds 1 to 4, then two rate runs at 400 cycles of
-       host latency, one with one reference a row
+       gradient layout), and a backward table of 20,000 unique rows of which
+       seven have references, on seeds 1 to 4, then two rate runs at 400
+       cycles of host latency, one with one reference a row
      - every row, close record, update record, job record and log entry
        against expectations built from the memory and map contents, the
        skip pulses and idle. In the rate runs the rows must leave in at most
@@ -446,8 +488,8 @@ because it makes the instrumented top-level model several times larger.
      - Runs
    * - top level, reduced size
      - every test of ``make dv-test`` except the five performance runs, on
-       seed 1 (the directed, cover, ECC, job-overlap, review and backward
-       tests), and the ten random tests on seeds 2 to 4
+       seed 1 (the directed, cover, ECC, job-overlap, review, feature and
+       backward tests), and the ten random tests also on seeds 2 to 4
    * - landing buffer
      - 16 KB and 64 KB, seeds 1 to 3
    * - on-chip tier
@@ -457,20 +499,30 @@ because it makes the instrumented top-level model several times larger.
    * - read engine
      - read port at the 64 KB landing buffer and the write channels of both
        ports, seeds 1 and 2
-   * - register block
-     - register port alone, seeds 1 to 3
+   * - register block, status unit
+     - register port alone and status window alone, seeds 1 to 3
+   * - front end
+     - seeds 1 to 4 and the two rate runs of ``make fe-test``
+   * - reducer
+     - seeds 1 to 3
+   * - optimizer
+     - seeds 1 to 3
    * - FP32 lanes
      - SoftFloat vectors, with and without stalls
+   * - square root, divider, pack and optimizer step
+     - SoftFloat vectors, 100,000 random ones of each unit after its
+       directed ones and 20,000 steps (``COV_OPT_RANDOM``,
+       ``COV_OPT_STEPS``), with and without stalls
 
 The top-level model is built at the reduced size (``NUM_BANKS`` 2,
 ``LANDING_BYTES`` 16,384, with the testbench told the same sizes), because
 the instrumented full-size model takes too long to compile. Its C++ is split
 into small files and functions (``--output-split``,
-``--output-split-cfuncs``) and compiled with four jobs. The reduced size has
-the same logic with fewer tier banks and a smaller landing buffer. Five runs
-(``sched_settings`` on seed 1, and ``random_bf16_sum`` and
-``random_bf16_one_copy`` on seeds 2 and 4) need more tier lines than the
-reduced tier has. Each stops placing rows with a test construction error
+``--output-split-cfuncs``) and compiled with ``COV_JOBS`` jobs (3 by
+default). The reduced size has the same logic with fewer tier banks and a
+smaller landing buffer. Some runs need more tier lines than the reduced tier
+has (``sched_settings`` on seed 1 and ``random_bf16_sum`` on seeds 1 and 3
+in the last run). Each stops placing rows with a test construction error
 (tier full), and the load writes beyond the tier that follow are refused, so
 the run fails, but its counts still go into the merge. The read engine's ID
 pool of 128 cannot run dry at the reduced size, since the landing buffer has
@@ -481,16 +533,11 @@ The instrumented top-level build takes its RTL from ``rtl/msm_top.f`` and its
 C++ sources and flags from ``dv/tb/tests.mk``, so it includes the units of the
 backward path, the backward tests and the table ports' write channels as they
 stand. The run list is read from the built testbench, so every backward test
-but ``perf_backward`` runs in it. The on-chip tier, scheduler and read engine
-testbenches bring their backward cases along. The unit testbenches of the
-front end, reducer, optimizer and status unit, and the optimizer's step
-vectors (``fpu-opt-test``), are not built for coverage, so ``msm_optim``, its
-step units and the front end's backward walk are counted only as far as the
-top-level runs reach them. No coverage run has been made on this RTL. Every
-backward test passed once on seed 1 at the reduced size, and six of them
-(``backward_formats``, ``backward_staging``, ``backward_one_beat_rows``,
-``backward_reset`` and the two random streams) are part of ``make
-dv-test-reduced``.
+but ``perf_backward`` runs in it (20 of the 21, the two random streams also
+on seeds 2 to 4), and so does every test added to the testbench later. The
+unit testbenches are built from the file lists and flags of their own make
+targets with the coverage options added, and the optimizer and step-vector
+benches write their counts when they end, as the FP32 lane bench does.
 
 Every source line and decision arm under ``rtl/`` counts, folded over
 instances. A line is covered when a statement block on it ran. Verilator
@@ -510,9 +557,14 @@ softfloatpy, so the Python packages that ``.ci/run`` installs into
 Results
 -------
 
-The figures below are from ``make coverage COV_JOBS=2`` on the RTL of
-commit e293a90, 137 runs in all, before the backward path was added. They
-say nothing of its units.
+The figures below are from ``make coverage COV_JOBS=3`` on the RTL of
+commit aeb701e (release 1.0 with the training backward path and its cover
+properties), 197 runs in all (159 top-level runs and 38 unit runs). Every unit testbench run
+and every top-level run passed except the three tier-full runs named above.
+On the shared machine a run from an empty build folder took 41 minutes
+(2,464 s), about 17 of them building the instrumented testbenches (the
+top-level model 10), and a run that reused those builds took 19 minutes
+(1,157 s).
 
 .. list-table::
    :header-rows: 1
@@ -524,16 +576,21 @@ say nothing of its units.
      - Make target
    * - lines of ``rtl/``, top level at reduced size and unit testbenches
      - 90%
-     - 100.0% (3,095 of 3,095)
+     - 100.0% (4,392 of 4,392)
      - ``make coverage``
    * - branches of ``rtl/``, same runs
      - 90%
-     - 100.0% (1,245 of 1,245)
+     - 100.0% (1,787 of 1,787)
      - ``make coverage``
    * - cover properties reached
      - all
-     - 23 of 23
+     - 44 of 44
      - ``make coverage``
+
+Every file is at 100.0% of its lines and branches. Seven files have no line
+or branch point, because they hold only declarations, continuous
+assignments and instances: the two packages, ``msm_fe_bwd``, ``msm_regs``,
+``msm_landing_span``, ``msm_onchip_enc`` and ``msm_onchip_dec``.
 
 Exclusions
 ----------
@@ -553,9 +610,12 @@ Exclusions
      - Constant functions evaluated at elaboration. Verilator folds them, so
        their counters never run.
    * - ``default`` arms of the state machines in ``msm_fe_job``,
-       ``msm_fe_offs``, ``msm_output`` (memory-mode assembly),
-       ``msm_regs_access`` (register reads) and ``msm_sched_hist`` (walk)
-     - The state register is reset and only ever takes named states.
+       ``msm_fe_offs``, ``msm_fe_bwd_tables`` (backward table list),
+       ``msm_fe_bwd_walk`` (backward walk), ``msm_output`` (memory-mode
+       assembly), ``msm_regs_access`` (register reads) and
+       ``msm_sched_hist`` (walk)
+     - The state register is reset and only ever takes named states. The
+       four states of ``msm_fe_bwd_tables`` fill its two-bit register.
    * - ``msm_sched_hist``, saturation of the 18-bit prediction
      - The walk adds at most eight bags of each table inside a horizon of at
        most 2,046 lines, and then one last bag of at most 32,767 lines, far
@@ -564,11 +624,20 @@ Exclusions
        full with a read in flight
      - A read is issued only when the buffer has room for it after the pop,
        so that state never occurs.
+   * - ``msm_fe_chunk``, the unaligned chunk room (``ALIGN`` = 0)
+     - Both instances, the unique-row and offsets chunkers of
+       ``msm_fe_bwd_tables``, keep ``ALIGN`` at 1, so the unaligned arm is
+       not part of the design. The excluded line also holds the aligned
+       arm, which the tests reach.
+   * - ``msm_fp32_sqrt``, first root digit 1
+     - A nonzero operand is normalized, so the leading pair of radicand bits
+       is 4 to 15 and the first digit is 2 or 3. Zero takes the special path
+       with a pair of 0.
 
 Uncovered code
 --------------
 
-Every line and branch outside the exclusions is covered. Two corners are
+Every line and branch outside the exclusions is covered. Three corners are
 reached only by directed tests written for them:
 
 .. list-table::
@@ -586,6 +655,11 @@ reached only by directed tests written for them:
        write or a status write of the same cycle
      - ``cover_register_overlap``, whose register port sends a read zero to
        three cycles after a write of the same register
+   * - ``msm_fe_chunk``, a unique-row or offsets request held because the
+       element queue behind it is full
+     - the last job of ``make fe-test`` on every seed, one table of 20,000
+       unique rows of which seven have references. The walk passes over a
+       row a cycle, so the 1,024-element chunks run more than 16 ahead of it.
 
 Cover properties
 ----------------
@@ -593,7 +667,8 @@ Cover properties
 The cover properties sit in the assertion sections at the end of the RTL
 modules. Each marks a corner case of the requirements or a state of the
 machinery behind one, and ``make coverage`` fails when one of them is not
-reached. The last column names the testbenches that reach it.
+reached. The last column names the testbenches that reach it in the run
+of the Results above.
 
 .. list-table::
    :header-rows: 1
@@ -613,6 +688,9 @@ reached. The last column names the testbenches that reach it.
      - top level
    * - ``msm_merger.c_slots_full``
      - all 64 bag slots hold a closed bag that has not been released
+     - top level
+   * - ``msm_merger.c_backward``
+     - the last gradient beat of a clean backward bag leaves the merger
      - top level
    * - ``msm_landing_issue.c_eighth_waiter``
      - a row joins an in-flight landing slot as its eighth waiter
@@ -677,30 +755,85 @@ reached. The last column names the testbenches that reach it.
      - a scrub candidate, between its read and the queue, is dropped because
        a load write hit its line
      - top level, on-chip tier
-
-The backward path added six cover properties. No coverage run has included
-them yet, so it is not known which testbenches reach them.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 36 64
-
-   * - Cover property
-     - Reached when
-   * - ``msm_merger.c_backward``
-     - the last gradient beat of a clean backward bag leaves the merger
    * - ``msm_onchip_turns.c_held``
      - a write of a line waits because a read-modify-write of that line is
        open
+     - on-chip tier
    * - ``msm_onchip_update.c_rmw_lost``
      - an optimizer read-modify-write drops strobed bytes of an
        uncorrectable word
+     - on-chip tier
    * - ``msm_rde_wr.c_id_pool_empty``
-     - the write-ID free list of a port is empty
+     - the write-ID free list of a table port is empty
+     - read engine
    * - ``msm_rde_wr.c_b_error``
      - a write response with an error is passed on
+     - top level, read engine
    * - ``msm_rde_wr.c_w_before_aw``
      - a W beat is taken before the address of its burst
+     - top level, read engine
+   * - ``msm_fe_bwd_walk.c_refs_1024``
+     - a backward row of 1,024 or more references goes to dispatch
+     - top level, front end
+   * - ``msm_fe_bwd_disp.c_state_line_shared``
+     - an Adagrad row reads the same state line as the row before it in its
+       table
+     - top level, front end
+   * - ``msm_optim_stage.c_full_on_held``
+     - the staging holds eight bags while a beat of a later bag waits on
+       the on-chip reducer
+     - top level, optimizer
+   * - ``msm_optim_stage.c_full_off_held``
+     - the same on the off-chip reducer
+     - top level, optimizer
+
+Each skip cause of a backward row has a cover property where the cause is
+set. The row checks are covered in ``msm_fe_bwd_walk`` for a row with
+references, the reference causes in ``msm_fe_bwd_disp`` as a reference is
+taken, the read causes in ``msm_optim`` with the bag's last gradient beat,
+and ``wr_resp`` in ``msm_optim_write`` as a failed response is queued for
+the log.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Cover property
+     - Cause
+     - Reached in
+   * - ``msm_fe_bwd_walk.c_skip_csr_resp``
+     - ``csr_resp`` of the row's own entries
+     - top level, front end
+   * - ``msm_fe_bwd_walk.c_skip_bag_bad``
+     - ``bag_bad``
+     - top level, front end
+   * - ``msm_fe_bwd_walk.c_skip_row_order``
+     - ``row_order``
+     - top level, front end
+   * - ``msm_fe_bwd_walk.c_skip_row_addr``
+     - ``row_addr``
+     - top level, front end
+   * - ``msm_fe_bwd_walk.c_skip_target_fmt``
+     - ``target_fmt``
+     - top level, front end
+   * - ``msm_fe_bwd_walk.c_skip_stride_short``
+     - ``stride_short``
+     - top level, front end
+   * - ``msm_fe_bwd_disp.c_skip_ref_bad``
+     - ``ref_bad``
+     - top level, front end
+   * - ``msm_fe_bwd_disp.c_skip_ref_csr_resp``
+     - ``csr_resp`` of a reference or factor
+     - top level, front end
+   * - ``msm_optim.c_skip_row_resp``
+     - ``row_resp`` of the target, state line or a gradient row
+     - top level, optimizer
+   * - ``msm_optim.c_skip_ecc_uncorr``
+     - ``ecc_uncorr`` of an on-chip target
+     - top level, optimizer
+   * - ``msm_optim_write.c_wr_resp``
+     - ``wr_resp``
+     - top level, optimizer
 
 A cover property that a planned test will reach can be listed in the
 exclusion file as ``cover:NAME`` with the test named in its reason. The report
@@ -734,6 +867,18 @@ checker bound into the unit testbench, so simulation checks them too.
    * - ``rde.wpool``
      - k-induction, Bitwuzla
      - write-ID pool and W framing of one table port at four IDs
+     - unbounded
+   * - ``rde.wpair``
+     - k-induction, Bitwuzla
+     - write-ID pools of both table ports inside the read engine, with the
+       engine's steering of write beats, at four IDs per port
+     - unbounded
+   * - ``rde.wlive``
+     - k-induction (depth 22), Bitwuzla
+     - every write ID back within 13 cycles and each port idle with its
+       whole pool free 9 cycles after its last beat, with both ports at four
+       IDs, bursts of up to four beats and a memory that answers within
+       bounds
      - unbounded
    * - ``merger.slots``
      - k-induction, Bitwuzla
@@ -770,10 +915,12 @@ checker bound into the unit testbench, so simulation checks them too.
      - credits still held in quiet cycle 23 of the last drain phase, and in
        cycle 19 of a drain from reset (outside CI)
      - reachability
-   * - ``rde.cover``, ``rde.wcover``, ``merger.cover``, ``landing.cover``
+   * - ``rde.cover``, ``rde.wcover``, ``rde.wpcover``, ``rde.wlcover``,
+       ``merger.cover``, ``landing.cover``
      - cover
      - the wrappers reach full pools, full slots and waiters, every write ID
-       out, a response out of order and an ID reused at once
+       out, a response out of order, an ID reused at once, both write pools
+       empty together and one ID number out on both ports
      - reachability
 
 Read engine ID pool
@@ -792,22 +939,111 @@ and every beat carries its row's landing slot and line.
 Read engine write IDs
 ---------------------
 
-``rde.wpool`` builds the write side of one table port (``msm_rde_wr``) with
-``IDS`` = 4. The optimizer sends bursts of 1 to 16 beats inside a 4 KB page,
-framed by first and last flags and held until taken. AW and W are ready at
-will, and the memory answers a burst only once its address and all its
-data are in, in any order across IDs, holding a response until it is taken.
-It is proved that an ID leaves the free list only while no burst holds it,
-that each allocation gets exactly one AW with the burst's length, that W
-beats follow allocation order with ``wlast`` on each burst's final beat, that
-every response puts its own ID back on the free list in the same cycle, that
-the free count equals the pool size less the IDs handed out, and that
-``bready`` stays high once out of reset. Helper invariants on the free list,
-the address and data skids and the beats still to come make the 1-induction
-hold. ``rde.wcover`` reaches all four IDs out with their addresses sent, a
-response for ID 3 while ID 0 is outstanding, and ID 0 handed out again in
-the cycle after its response. On commit ``ea31766``, ``make prove-rde``
-proved ``rde.wpool`` in 2 s and reached every cover of ``rde.wcover`` in 3 s.
+The write-ID proofs share one checker (``msm_rde_wr_check``), which is bound
+to a write side (``msm_rde_wr``) and holds the shadow state of its IDs, its
+properties and the helper invariants of the induction. The memory answers a
+burst only once its address and all its data are in, in any order across
+IDs, and holds a response until it is taken. AW and W are ready at will.
+
+``rde.wpool`` builds one write side with ``IDS`` = 4. The optimizer sends
+bursts of 1 to 16 beats inside a 4 KB page, framed by first and last flags
+and held until taken. It is proved that an ID leaves the free list only
+while no burst holds it, that each allocation gets exactly one AW with the
+burst's length, that W beats follow allocation order with ``wlast`` on each
+burst's final beat, that every response puts its own ID back on the free
+list in the same cycle, that the free count equals the pool size less the
+IDs handed out, that an idle port has no ID out and, once filled, its whole
+pool free, and that ``bready`` stays high once out of reset. Helper
+invariants on the free list, the address and data skids and the beats
+still to come make the 1-induction hold. ``rde.wcover`` reaches all four IDs
+out with their addresses sent, a response for ID 3 while ID 0 is
+outstanding, and ID 0 handed out again in the cycle after its response.
+
+``rde.wpool`` covers one write side alone, with its input assumed. It does
+not cover the engine's input skid and the steering of a burst's later beats
+to the port of its first beat, the wiring of the two write sides to their
+ports, or whether an ID ever comes back. ``rde.wpair`` therefore builds the
+read engine itself (``msm_rde``) with its read side idle, which shares
+nothing with the write side but the idle flag, and sets ``IDS`` = 4 on both
+write sides. The engine instances both with the same module and the same
+default parameter, so the proof has the arrangement of the design at a
+smaller pool. The optimizer's framing and holding are now assumed at the
+engine's input, and the checker proves them at the input of each write
+side, together with every property of ``rde.wpool`` on each port and that
+every beat goes to the port of its burst and to that port only. Helper
+invariants tie the engine's input skid to the input stream and the burst
+under way. ``rde.wpcover`` reaches both pools empty at once, ID 1 handed out
+on port 0 while port 1 holds its own ID 1, and a burst to port 1 right
+after the last beat of a burst to port 0.
+
+``rde.wlive`` proves that every ID comes back, on the same build, with
+bounds on the environment: a waiting AW or W is taken within one stalled
+cycle, the memory answers a burst within four cycles of its address and
+data being in, the optimizer leaves gaps of at most one cycle inside a
+burst, and bursts have up to four beats. Under these bounds every ID taken
+from either pool is back within 13 cycles, and 9 cycles after the last beat
+offered to a port, that port is idle with its pool full. The properties
+that ``rde.wpair`` proves are assumptions here, and k-induction of depth 22
+proves the two bounds. Data, strobes and burst info reach no control state
+of the write side, so this task leaves them free, which keeps the model
+small. The task also proves that no ID is held for more than the burst
+limit plus 8 cycles of the port's own, that is cycles in which no channel
+is stalled by the memory, no beat of the burst under way is missing at the
+input and the ID still waits for its address or data to go out. The
+assertion in the RTL uses the same bound with ``MAX_ROW_LINES`` as the
+burst limit. ``rde.wlcover`` reaches, under the same bounds, an ID held for
+13 cycles, a port still busy in quiet cycle 8 and both pools empty at once,
+so both bounds are tight and the bounds on the environment leave the pools
+reachable in full.
+
+Each property is also a concurrent assertion in ``msm_rde_wr``, which the
+read engine's unit test and every top-level test run:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Property
+     - Proof
+     - Simulation
+   * - an ID leaves the free list only while no burst holds it
+     - ``f_alloc_free``
+     - ``a_id_free``
+   * - one AW per allocation, with the burst's length
+     - ``f_aw_once``
+     - ``a_aw_once``
+   * - W in allocation order, ``wlast`` on the final beat
+     - ``f_w_last``
+     - ``a_w_beats``
+   * - a response returns its own ID at once
+     - ``f_return``
+     - ``a_id_return``, ``a_b_known_id``
+   * - free count plus IDs out equals the pool
+     - ``f_free_count``
+     - ``a_free_count``
+   * - ``bready`` high once out of reset
+     - ``f_bready``
+     - ``a_bready``
+   * - an idle port has its pool home
+     - ``f_idle``
+     - ``a_idle_home``
+   * - framing and holding at each write side's input
+     - ``f_wr_framing``, ``f_wr_stable``
+     - ``a_first_flag``, ``a_last_flag``, ``a_burst_lines``, ``a_wr_stable``
+   * - an ID is held at most the burst limit plus 8 cycles of the port's own
+     - ``f_own``
+     - ``a_id_back``
+
+The bounded return of ``f_age`` and ``f_drain`` rests on the bounds of the
+environment, which a random test does not keep, so simulation checks it in
+the form of ``a_id_back``, which holds in any environment. The steering
+property ``f_steer`` has no assertion of its own, because the unit test
+checks the data of every W beat against the bursts sent to its port.
+
+On commit ``07cad5b``, at one job, ``make prove`` proved ``rde.wpool`` in
+3 s, ``rde.wpair`` in 13 s and ``rde.wlive`` in 70 s, and reached every
+cover of ``rde.wcover`` in 3 s, of ``rde.wpcover`` in 15 s and of
+``rde.wlcover`` in 24 s.
 
 Bag merger
 ----------
@@ -991,13 +1227,44 @@ proofs, and ``prove-rde-fault``, ``prove-merger-fault`` and
 ``prove-landing-fault`` plant the fault and show the failing trace of the
 bounded task.
 
-The write-ID pool has a planted fault that is not yet a row of the mutant
-table. ``make prove-rde-wr-fault`` makes a write response put back the ID at
-the head of the free list instead of its own (``free_id`` in place of
-``b_id`` in ``free_push_id``), so that ID is handed out twice while the other
-is lost. The bounded task ``rde.wbmc`` (24 cycles from reset, not part of
-``make prove``) must fail on it, and on commit ``ea31766`` it failed
-``f_return`` in step 8.
+The write IDs have three planted faults. ``make prove-rde-wr-fault`` plants
+each in its own copy and shows the failing trace of a bounded task, which is
+not part of ``make prove``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 20 20
+
+   * - Row
+     - Fault
+     - Bounded task
+     - Fails
+   * - none
+     - a write response puts back the ID at the head of the free list
+       instead of its own (``free_id`` for ``b_id`` in ``free_push_id``), so
+       that ID is handed out twice while the other is lost
+     - ``rde.wbmc``, 24 cycles
+     - ``f_return``, step 8
+   * - ``p07``
+     - port 1's write side takes its response IDs from port 0
+       (``m_axi0_bid`` for ``m_axi1_bid`` in ``msm_rde``), so it frees IDs
+       that are still out
+     - ``rde.wpbmc``, 24 cycles
+     - ``u_check1.f_return``, step 8
+   * - ``p08``
+     - a burst under way waits for a free ID before its later beats
+       (``&& free_valid`` added to the ready of a later beat)
+     - ``rde.wlbmc``, 32 cycles
+     - ``u_check0.f_age``, step 24
+
+The single-port tasks cannot see ``p07``, which lies in the engine's
+wiring, and every safety property holds under ``p08``: ``rde.wpair`` still
+proves with it, and only the bounded return fails. ``p07`` and ``p08`` were
+run alone by the mutant runner (``scripts/mutants.py run --only p07 p08
+--record`` on ``07cad5b``), which killed ``p07`` in ``prove-rde-wpair`` in
+46 s and ``p08`` in ``prove-rde-wlive`` in 171 s. On the same commit,
+``make prove-rde-wr-fault`` showed the three failing traces of the table in
+48 s.
 
 The drain phases at the reduced pool have a fault of their own, which is not
 a row of the mutant table. ``make prove-landing-drain-fault`` plants it in a
