@@ -811,6 +811,10 @@ class Bench {
     if (t.o_log_valid) {
       logs_.push_back({int(t.o_log_tag), int(t.o_log_sample), int(t.o_log_table), uint32_t(t.o_log_cause)});
       progress_ = true;
+      // every entry is a skipped bag or a write error response already given
+      if (logs_.size() > expect_skips_.size() + expect_wr_errors_.size()) {
+        fail("log entry beyond the skipped bags and write errors");
+      }
     }
     if (t.o_row_updated) updated_++;
     if (t.o_skip) {
