@@ -1520,3 +1520,174 @@ row (``scripts/mutants.py run --jobs 3 --record``, the command of
 just before and were not run again. ``m51`` and ``m59`` were also run
 through the performance runs, and ``m59`` through ``sched_window``, before
 they were waived.
+
+Draw over the backward path
+---------------------------
+
+Rows ``m65`` to ``m80`` are drawn over the lines that the training backward
+path added or changed since release 1.0 (``d565b47``). With ``--since``,
+``scripts/mutants.py draw`` keeps only the candidate lines that
+``git diff -U0`` from that revision reports as added or changed in
+``rtl/`` and ``rtl/common``, and the table header records the command. The
+optimizer (``msm_optim*``) is a unit of its own, run against ``optim-test``,
+and the square root, divider, pack and radix-4 digit select are the unit
+``fpu-opt``, run against ``fpu-opt-test``. Both run in CI. The draw took 16
+rows on seed ``msm-mutants-4`` from the 1,722 candidate lines of
+``a6ce5b5``, each unit's share set by its count of lines, and the table was
+committed with the draw alone before any row ran. Half the rows are control
+faults.
+
+The optimizer's timing changes and the first front-end changes moved four
+rows, which keep their faults on the lines that now do their jobs (``m68``,
+``m70``, ``m74`` and ``m78``). ``m74``'s text now also opens the update
+record's select above the record ready on which it was drawn, so its line
+number names the record ready's copy.
+
+.. list-table:: Rows over the backward path
+   :header-rows: 1
+   :widths: 7 25 10 32 10 16
+
+   * - Row
+     - Line
+     - Kind
+     - Fault
+     - Result
+     - Killed by, or proof
+   * - ``m65``
+     - ``msm_fe_chunk.sv:106``
+     - control
+     - ``head_pop && head.last`` to ``||``, the chunker's end pulse
+     - killed
+     - ``backward_formats``
+   * - ``m66``
+     - ``msm_fp32_div.sv:161``
+     - datapath
+     - ``~divisor`` to ``divisor``, the ``~D`` term of the divider's ``4R - 3D`` trial
+     - killed
+     - ``fpu-opt-test``
+   * - ``m67``
+     - ``msm_optim_write.sv:288``
+     - control
+     - log pick valid ``1'b0`` to ``1'b1`` before the sources
+     - killed
+     - ``optim-test``
+   * - ``m68``
+     - ``msm_optim_stage.sv:134``
+     - datapath
+     - ``!turn_off_r`` to ``turn_off_r``, the staging's conflict turn
+     - survived, open
+     - none
+   * - ``m69``
+     - ``msm_optim_write.sv:146``
+     - control
+     - ``row_go && !row_tier`` to ``||`` in the write valid
+     - killed
+     - ``optim-test``
+   * - ``m70``
+     - ``msm_fe_bwd_disp.sv:395``
+     - control
+     - the off-chip queue count keeps its pop (``- 1'b1`` dropped)
+     - killed
+     - ``ring_ownership``
+   * - ``m71``
+     - ``msm_status.sv:114``
+     - datapath
+     - event record fill ``'0`` to ``'1``
+     - equivalent
+     - ``m71.eqy``
+   * - ``m72``
+     - ``msm_fe_chunk.sv:113``
+     - control
+     - ``out_valid_r <= 1'b1`` to ``1'b0``, no chunk request leaves
+     - killed
+     - ``backward_formats``
+   * - ``m73``
+     - ``msm_onchip_turns.sv:70``
+     - control
+     - ``elig[req]`` inverted in the round-robin pick
+     - killed
+     - ``onchip-test-nb4``
+   * - ``m74``
+     - ``msm_fe_bwd_disp.sv:202``
+     - control
+     - the record ready's condition inverted
+     - killed
+     - ``backward_formats``
+   * - ``m75``
+     - ``msm_frontend.sv:864``
+     - datapath
+     - the log select's arms swapped
+     - killed
+     - ``tlist_error``
+   * - ``m76``
+     - ``msm_fp32_sqrt.sv:178``
+     - control
+     - the result register's enable inverted
+     - killed
+     - ``fpu-opt-test``
+   * - ``m77``
+     - ``msm_fe_pkg.sv:111``
+     - datapath
+     - ``diff[JOB_CNT_W-1]`` to ``diff[JOB_CNT_W-2]`` in ``count_reached``
+     - survived, open
+     - none
+   * - ``m78``
+     - ``msm_optim_stage.sv:132``
+     - datapath
+     - the conflict turn's reset value ``1'b0`` to ``1'b1``
+     - survived, open
+     - none
+   * - ``m79``
+     - ``msm_fe_bwd_walk.sv:281``
+     - datapath
+     - the offsets pair index's reset value ``1'b0`` to ``1'b1``
+     - no result yet
+     -
+   * - ``m80``
+     - ``msm_reducer.sv:232``
+     - datapath
+     - ``unpack_staged_r <= 1'b0`` to ``1'b1`` on a replay
+     - killed
+     - ``int8_rows``
+
+``m71`` fills the status unit's event record with ones before its fields are
+assigned. Every field is assigned after the fill, so the fill is dead, and
+its proof (``dv/mutants/eqy/m71.eqy``) shows both copies of ``msm_status``
+equivalent in a few seconds. A copy that also leaves one field unassigned
+fails the proof.
+
+``m67`` keeps the optimizer's log pick valid in every cycle. In the first
+run its ``optim-test`` ran into the time-out, because the testbench took
+every log entry as progress and the entries never stopped. The testbench
+now fails as soon as the log holds more entries than the skipped bags and
+the write errors answered so far, since each entry must stand for one of
+them, and ``m67`` fails at cycle 30. The unmutated test still passes.
+
+``m68`` keeps the optimizer staging's conflict turn on the on-chip reducer,
+and ``m78`` starts the turn on the off-chip side. They change only which
+reducer's target beat enters the staging first when both arrive in one
+cycle. Every target still enters its bag's entry, bags retire in bag order,
+and the on-chip stream can hold the off-chip one back only until the
+window's eight bags have their targets, so rows, states, writes, log,
+counts and completions are unchanged. Only cycle timing moves, which the
+specification does not fix. The copies are not equivalent cycle by cycle,
+so no equivalence proof can pass, and no waiver is left. Both rows are open.
+
+``m77`` moves the sign test of the front end's completion count
+(``count_reached`` in ``msm_fe_pkg.sv``) from bit 7 to bit 6 of the 8-bit
+difference between the completed jobs and the jobs a record waits for. The
+two agree while the difference lies between -64 and 63. A record waits only
+for jobs taken before its own, and the job ring holds 64 jobs, so the
+difference is never below -63. A job held behind a backward job waits for
+that job alone, and fewer than 64 jobs can complete between the two, so the
+difference never exceeds 63. Every top-level test passes on the copy. The bound rests on the ring and on
+completion in ring order, which lie outside the front end, and no proof of
+it at the top level exists, so the row is open.
+
+The results come from ``scripts/mutants.py run --jobs 2 --record`` over the
+16 rows on the tree of ``da67a49``, after the unmutated
+``fpu-opt-test``, ``onchip-test``, ``optim-test`` and ``test-sim-all`` had
+passed in the tree in the same run. ``m72``'s build in that run stopped on a
+full disk, which is no kill, and the row was run again alone. ``m79`` had
+passed every test up to ``backward_formats``, and was still running it, when
+these notes were written.
