@@ -1641,8 +1641,8 @@ number names the record ready's copy.
      - ``msm_fe_bwd_walk.sv:281``
      - datapath
      - the offsets pair index's reset value ``1'b0`` to ``1'b1``
-     - no result yet
-     -
+     - killed
+     - ``backward_formats``
    * - ``m80``
      - ``msm_reducer.sv:232``
      - datapath
@@ -1688,6 +1688,4 @@ The results come from ``scripts/mutants.py run --jobs 2 --record`` over the
 16 rows on the tree of ``da67a49``, after the unmutated
 ``fpu-opt-test``, ``onchip-test``, ``optim-test`` and ``test-sim-all`` had
 passed in the tree in the same run. ``m72``'s build in that run stopped on a
-full disk, which is no kill, and the row was run again alone. ``m79`` had
-passed every test up to ``backward_formats``, and was still running it, when
-these notes were written.
+full disk, which is no kill, and the row was run again alone.
