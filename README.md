@@ -101,7 +101,7 @@ make lint        # Verilator -Wall and slang on the full and the reduced build
 make elab        # synthesis front end: no latch, loop, undriven or multiply driven net
 make test        # unit, lane and top-level tests, directed and random, fixed seeds
 make mutants     # the planted test bugs of dv/mutants, each in a copy of the design
-make prove       # SymbiYosys proofs of the landing buffer, read and write ID pools and merger
+make prove       # SymbiYosys proofs of the landing buffer, read and write ID pools, merger and optimizer staging
 make perf        # the performance runs of the requirements on three seeds
 make coverage    # line and branch coverage of rtl/ and the cover properties
 make synth       # full-size synthesis and timing at 450 MHz
@@ -123,9 +123,9 @@ tests in the event-driven simulator as well as in Verilator.
 Outside CI, and run by their own targets: the performance runs on seeds 2
 and 3 (`make perf`; CI runs seed 1 inside `make test`), line and branch
 coverage (`make coverage`), the failing traces of the planted proof faults
-(`make prove-rde-fault`, `make prove-merger-fault`,
-`make prove-landing-fault`; the faults themselves run in CI as mutant rows p01
-to p04), the landing buffer's
+(`make prove-rde-fault`, `make prove-rde-wr-fault`, `make prove-merger-fault`,
+`make prove-landing-fault`, `make prove-optim-fault`; the faults themselves
+run in CI as mutant rows p01 to p08), the landing buffer's
 drain-bound tasks, whose induction does not finish
 (`make prove PROVE_TASKS="landing.step landing.drain"`), the drain bound at a
 reduced credit pool and its planted fault (`make prove-landing-drain`,
@@ -181,7 +181,7 @@ Verification:
 | lines of `rtl/` covered | 90% | 100.0% (4,449 of 4,449), reduced-size top build and every unit testbench | `make coverage` |
 | branches of `rtl/` covered | 90% | 100.0% (1,812 of 1,812), same run | `make coverage` |
 | cover properties reached | all | 44 of 44, among them the staging full on either reducer, a row of 1,024 or more references, consecutive rows sharing a state line, a write-ID pool empty and every skip cause | `make coverage` |
-| properties proved unbounded | all listed | read and write ID pools and merger in full; every landing property but the drain bound (see known issues) | `make prove` |
+| properties proved unbounded | all listed | read and write ID pools (both table ports inside the read engine, and every write ID back within a bound), merger and optimizer staging (admission bound, one tracked bag's pairing, the whole optimizer's pairing) in full, at small sizes; every landing property but the drain bound (see known issues) | `make prove` |
 | planted test bugs killed, proved equivalent or waived | every row | 65 rows: 56 killed (4 of them the planted proof faults), 7 proved equivalent, 2 waived, 0 open; m62 to m64 bring back m22, m36 and m57 | `make mutants` |
 
 Synthesis at the ASAP7 slow corner, 2,222 ps (450 MHz), full size
