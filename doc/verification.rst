@@ -544,14 +544,14 @@ softfloatpy, so the Python packages that ``.ci/run`` installs into
 Results
 -------
 
-The figures below are from ``make coverage COV_JOBS=3`` on the RTL of
-commit aeb701e (release 1.0 with the training backward path and its cover
-properties), 197 runs in all (159 top-level runs and 38 unit runs). Every unit testbench run
-and every top-level run passed except the three tier-full runs named above.
-On the shared machine a run from an empty build folder took 41 minutes
-(2,464 s), about 17 of them building the instrumented testbenches (the
-top-level model 10), and a run that reused those builds took 19 minutes
-(1,157 s).
+The figures below are from ``make coverage COV_JOBS=3`` on the final RTL
+(commit c462062, with the exclusions of commit 4a79040), top-level runs
+at the reduced size and every unit testbench. Every unit testbench run and
+every top-level run passed except the three tier-full runs named above. On
+the shared machine a run from an empty build folder took 41 minutes on an
+earlier tree, about 17 of them building the instrumented testbenches (the
+top-level model 10), and the run on the final RTL, which reused the unit
+builds, took 19 minutes (1,126 s).
 
 .. list-table::
    :header-rows: 1
@@ -563,11 +563,11 @@ top-level model 10), and a run that reused those builds took 19 minutes
      - Make target
    * - lines of ``rtl/``, top level at reduced size and unit testbenches
      - 90%
-     - 100.0% (4,392 of 4,392)
+     - 100.0% (4,449 of 4,449)
      - ``make coverage``
    * - branches of ``rtl/``, same runs
      - 90%
-     - 100.0% (1,787 of 1,787)
+     - 100.0% (1,812 of 1,812)
      - ``make coverage``
    * - cover properties reached
      - all
@@ -592,8 +592,8 @@ Exclusions
      - Generated constant table of 1,024 reciprocals, one case item per bag
        length. The tests reach the lengths they use, and every mean-pool
        result checks the entries it reads against the model.
-   * - ``msm_fp32_mul.sv`` function ``tree_levels``, ``msm_fe_fetch.sv``
-       function ``stream_depth``
+   * - function ``tree_levels`` of ``msm_fp32_mul.sv``, ``msm_row_locate.sv``
+       and ``msm_fe_job.sv``, ``msm_fe_fetch.sv`` function ``stream_depth``
      - Constant functions evaluated at elaboration. Verilator folds them, so
        their counters never run.
    * - ``default`` arms of the state machines in ``msm_fe_job``,
