@@ -494,6 +494,11 @@ and the optimizer, working in bag order, would wait forever. The oldest bag
 can always complete, because on either path every row ahead of its target and
 gradient rows belongs to an older bag, already retired.
 
+At most one target beat a cycle enters the staging array, and state words
+go to registers beside it. When both reducers offer an admitted target beat
+in the same cycle, the two take turns, the on-chip reducer first after reset,
+so neither reducer's beat waits behind more than one beat of the other.
+
 The first pass pairs the oldest staged bag with its gradient beats from the
 merger, 16 FP32 a cycle, and sums the squares (``msm_optim_sumsq``: 16 lanes,
 four partials per lane, the balanced lane tree). The gradient slice and the
