@@ -386,8 +386,11 @@ Unit tests
        outstanding, one-beat rows and 128-element Adagrad rows, seeds 1 to 3
      - rows and state words bit-exact against an independent binary32
        model, the burst rules, at most 64 writes outstanding a port, the log,
-       counts and job status, idle after each run and after the reset, and
-       at least 0.95 gradient beats a cycle in the last two runs
+       counts and job status, idle after each run and after the reset, the
+       staging's choice on every conflict between the reducers against the
+       alternation from reset (at least one conflict in every run with
+       targets on both tiers), and at least 0.95 gradient beats a cycle in
+       the last two runs
    * - ``fpu-opt-test``
      - a million square roots, a million quotients, a million FP32 values
        packed to BF16 and FP16, and 200,000 optimizer steps, from SoftFloat
@@ -439,8 +442,9 @@ below.
    * - ``reducer-test``
      - 113 to 128 long staging stalls checked a seed
    * - ``optim-test``
-     - 1.000 gradient beats a cycle in both rate runs on every seed, and 64
-       writes outstanding on a port with responses held
+     - 1.000 gradient beats a cycle in both rate runs on every seed, 64
+       writes outstanding on a port with responses held, and 13 to 55 staging
+       conflicts in every run with targets on both tiers
    * - ``fpu-opt-test``
      - 1,000,080 square roots, 1,001,117 quotients, 1,000,055 values packed
        to each of BF16 and FP16 and 200,000 steps, none failed in either run
@@ -1700,8 +1704,8 @@ number names the record ready's copy.
      - ``msm_optim_stage.sv:134``
      - datapath
      - ``!turn_off_r`` to ``turn_off_r``, the staging's conflict turn
-     - survived, open
-     - none
+     - killed
+     - ``optim-test``
    * - ``m69``
      - ``msm_optim_write.sv:146``
      - control
@@ -1760,8 +1764,8 @@ number names the record ready's copy.
      - ``msm_optim_stage.sv:132``
      - datapath
      - the conflict turn's reset value ``1'b0`` to ``1'b1``
-     - survived, open
-     - none
+     - killed
+     - ``optim-test``
    * - ``m79``
      - ``msm_fe_bwd_walk.sv:281``
      - datapath
@@ -1791,12 +1795,12 @@ them, and ``m67`` fails at cycle 30. The unmutated test still passes.
 ``m68`` keeps the optimizer staging's conflict turn on the on-chip reducer,
 and ``m78`` starts the turn on the off-chip side. They change only which
 reducer's target beat enters the staging first when both arrive in one
-cycle. Every target still enters its bag's entry, bags retire in bag order,
-and the on-chip stream can hold the off-chip one back only until the
-window's eight bags have their targets, so rows, states, writes, log,
-counts and completions are unchanged. Only cycle timing moves, which the
-specification does not fix. The copies are not equivalent cycle by cycle,
-so no equivalence proof can pass, and no waiver is left. Both rows are open.
+cycle, so rows, states, writes, log, counts and completions are unchanged
+and the first run left both open. The unit testbench now follows the
+staging's own inputs behind the slices, keeps its own record of the staged
+bags and of the turn from reset, and checks the winner of every conflict
+against the alternation in the microarchitecture. ``m78`` fails at the
+first conflict after reset and ``m68`` at the second, both in ``optim-test``.
 
 ``m77`` moves the sign test of the front end's completion count
 (``count_reached`` in ``msm_fe_pkg.sv``) from bit 7 to bit 6 of the 8-bit

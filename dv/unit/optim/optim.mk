@@ -12,10 +12,10 @@ OPTIM_VFLAGS := --cc --exe --build --assert --x-assign unique --x-initial unique
 
 .PHONY: optim-test
 
-$(OPTIM_BIN): $(OPTIM_RTL) $(OPTIM_DIR)/tb_optim_top.sv $(OPTIM_DIR)/tb_optim.cpp $(OPTIM_DIR)/optim.mk
+$(OPTIM_BIN): $(OPTIM_RTL) $(OPTIM_DIR)/tb_optim_top.sv $(OPTIM_DIR)/tb_optim_arb.sv $(OPTIM_DIR)/tb_optim.cpp $(OPTIM_DIR)/optim.mk
 	mkdir -p $(OPTIM_BUILD)
 	verilator $(OPTIM_VFLAGS) -j $(DV_JOBS) -Mdir $(OPTIM_BUILD) \
-	  $(OPTIM_RTL) $(OPTIM_DIR)/tb_optim_top.sv $(OPTIM_DIR)/tb_optim.cpp \
+	  $(OPTIM_RTL) $(OPTIM_DIR)/tb_optim_arb.sv $(OPTIM_DIR)/tb_optim_top.sv $(OPTIM_DIR)/tb_optim.cpp \
 	  >$(OPTIM_BUILD)/build.log 2>&1 || (tail -30 $(OPTIM_BUILD)/build.log; exit 1)
 
 optim-test: $(OPTIM_BIN)

@@ -393,6 +393,19 @@ class Bench {
     top_->i_rst_n = 1;
   }
 
+  // conflicts the arbitration checker counted since the last call
+  int arb_conflicts() {
+    int count = int(top_->o_arb_conflicts - arb_conflicts_seen_);
+    arb_conflicts_seen_ = top_->o_arb_conflicts;
+    return count;
+  }
+  void check_arbitration() {
+    if (top_->o_arb_errors != arb_errors_seen_) {
+      fail(std::to_string(top_->o_arb_errors - arb_errors_seen_) + " staging arbitration errors");
+      arb_errors_seen_ = top_->o_arb_errors;
+    }
+  }
+
   bool idle() const { return top_->o_idle; }
   uint64_t cycle() const { return cycle_; }
 
@@ -467,6 +480,8 @@ class Bench {
   bool verbose_;
   Config config_;
   uint64_t cycle_ = 0;
+  uint32_t arb_conflicts_seen_ = 0;
+  uint32_t arb_errors_seen_ = 0;
   bool progress_ = false;
   int next_slot_ = 0;
   uint64_t tag_base_ = rng_.bits();
@@ -1059,7 +1074,8 @@ int main(int argc, char **argv) {
   const std::vector<int> edge_dims = {1, 2, 15, 16, 17, 31, 32, 33, 63, 64, 65, 127, 128, 129, 255, 256};
   int failures = 0;
 
-  auto run = [&](const char *name, const Config &config) {
+  // a run with bags on both tiers must make the reducers meet at the staging
+  auto run = [&](const char *name, const Config &config, bool both_tiers) {
     bench.prepare_marks();
     bool ok = bench.run(config);
     if (ok && !bench.check_idle(8)) {
@@ -1068,9 +1084,12 @@ int main(int argc, char **argv) {
     }
     bench.check_memory();
     bench.check_logs();
+    bench.check_arbitration();
+    int conflicts = bench.arb_conflicts();
+    if (both_tiers && conflicts == 0) bench.fail("no staging conflict between the reducers");
     ok = ok && bench.errors == 0;
-    std::printf("%s %s (%d bags, cycle %llu)\n", ok ? "PASS" : "FAIL", name, bench.bag_count(),
-                (unsigned long long)bench.cycle());
+    std::printf("%s %s (%d bags, cycle %llu, %d staging conflicts)\n", ok ? "PASS" : "FAIL", name,
+                bench.bag_count(), (unsigned long long)bench.cycle(), conflicts);
     failures += !ok;
   };
 
@@ -1086,7 +1105,7 @@ int main(int argc, char **argv) {
     config.wr_ready = 0.3 + 0.15 * j;
     config.off_rate = 0.2 + 0.15 * j;
     config.grad_rate = 0.9 - 0.1 * j;
-    run("random sgd and adagrad", config);
+    run("random sgd and adagrad", config, true);
   }
 
   // on-chip targets far ahead of off-chip ones, so the staging fills from both reducers
@@ -1097,7 +1116,7 @@ int main(int argc, char **argv) {
     ahead.grad_rate = 0.9;
     bench.mark_job_start();
     bench.make_job(120, true, edge_dims, all_fmts, 0.7, false, 0.03);
-    run("on-chip targets ahead", ahead);
+    run("on-chip targets ahead", ahead, true);
   }
 
   // error storm on the write responses
@@ -1109,7 +1128,7 @@ int main(int argc, char **argv) {
     storm.b_rate = 0.3;
     bench.mark_job_start();
     bench.make_job(80, true, {1, 16, 17, 64}, all_fmts, 0.2, true, 0.1);
-    run("write errors", storm);
+    run("write errors", storm, false);
   }
 
   // write responses held back past 64 bursts a port, half of them failing
@@ -1125,7 +1144,7 @@ int main(int argc, char **argv) {
     held.b_rate = 1.0;
     held.wr_err = 0.5;
     bench.make_job(300, false, {1, 16}, {FMT_FP32, FMT_BF16}, 0.0, true, 0.0);
-    run("write responses held back", held);
+    run("write responses held back", held, false);
     std::printf("  at most %d writes outstanding on a port\n", bench.peak_outstanding);
     if (bench.peak_outstanding < 60) bench.fail("the held-back responses did not fill a port");
   }
@@ -1145,7 +1164,7 @@ int main(int argc, char **argv) {
     bench.make_job(40, false, all_dims, all_fmts, 0.5, true, 0.05);
     Config after = config;
     after.upd_rate = 1.0;
-    run("reset mid-job, then a job", after);
+    run("reset mid-job, then a job", after, true);
   }
 
   // one-beat rows back to back: SGD with on-chip targets at the merger's rate
@@ -1161,7 +1180,7 @@ int main(int argc, char **argv) {
     bench.mark_job_start();
     int first = bench.bag_count();
     bench.make_job(300, false, {16}, {FMT_FP32}, 1.0, false, 0.0);
-    run("one-beat rows", fast);
+    run("one-beat rows", fast, false);
     double rate = bench.grad_rate(first + 50, first + 250);
     std::printf("%s one-beat rows: %.3f gradient beats per cycle (at least 0.95)\n", rate >= 0.95 ? "PASS" : "FAIL",
                 rate);
@@ -1183,7 +1202,7 @@ int main(int argc, char **argv) {
     bench.mark_job_start();
     int first = bench.bag_count();
     bench.make_job(150, true, {128}, {FMT_BF16}, 0.0, false, 0.0);
-    run("128-element adagrad rows", wide);
+    run("128-element adagrad rows", wide, false);
     double rate = bench.grad_rate(first + 30, first + 130);
     std::printf("%s 128-element adagrad rows: %.3f gradient beats per cycle (at least 0.95)\n",
                 rate >= 0.95 ? "PASS" : "FAIL", rate);

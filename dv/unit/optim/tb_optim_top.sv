@@ -80,7 +80,10 @@ module tb_optim_top
     output logic [    ERR_W-1:0] o_log_cause,
     output logic                 o_row_updated,
     output logic                 o_skip,
-    output logic                 o_idle
+    output logic                 o_idle,
+
+    output logic [31:0] o_arb_conflicts,
+    output logic [31:0] o_arb_errors
 );
 
   upd_t                    upd;
@@ -172,6 +175,27 @@ module tb_optim_top
       .o_row_updated   (o_row_updated),
       .o_skip          (o_skip),
       .o_idle          (o_idle)
+  );
+
+  // staging arbitration, seen behind the input slices
+  tb_optim_arb u_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_rec_valid(u_dut.u_stage.i_rec_valid),
+      .i_rec_ready(u_dut.u_stage.o_rec_ready),
+      .i_rec_bag  (u_dut.u_stage.i_rec.bag),
+      .i_retire   (u_dut.u_stage.i_retire),
+      .i_on_valid (u_dut.u_stage.i_on_tb_valid),
+      .i_on_ready (u_dut.u_stage.o_on_tb_ready),
+      .i_on_bag   (u_dut.u_stage.i_on_tb.bag),
+      .i_on_last  (u_dut.u_stage.i_on_tb.beat_last),
+      .i_off_valid(u_dut.u_stage.i_off_tb_valid),
+      .i_off_ready(u_dut.u_stage.o_off_tb_ready),
+      .i_off_bag  (u_dut.u_stage.i_off_tb.bag),
+      .i_off_state(u_dut.u_stage.i_off_tb.state),
+      .i_off_last (u_dut.u_stage.i_off_tb.beat_last),
+      .o_conflicts(o_arb_conflicts),
+      .o_errors   (o_arb_errors)
   );
 
   assign o_wr_port      = wr.port;
