@@ -1758,8 +1758,8 @@ number names the record ready's copy.
      - ``msm_fe_pkg.sv:111``
      - datapath
      - ``diff[JOB_CNT_W-1]`` to ``diff[JOB_CNT_W-2]`` in ``count_reached``
-     - survived, open
-     - none
+     - equivalent
+     - ``dv/mutants/eqy/m77.sby``
    * - ``m78``
      - ``msm_optim_stage.sv:132``
      - datapath
@@ -1767,7 +1767,7 @@ number names the record ready's copy.
      - killed
      - ``optim-test``
    * - ``m79``
-     - ``msm_fe_bwd_walk.sv:281``
+     - ``msm_fe_bwd_walk.sv:298``
      - datapath
      - the offsets pair index's reset value ``1'b0`` to ``1'b1``
      - killed
@@ -1805,13 +1805,20 @@ first conflict after reset and ``m68`` at the second, both in ``optim-test``.
 ``m77`` moves the sign test of the front end's completion count
 (``count_reached`` in ``msm_fe_pkg.sv``) from bit 7 to bit 6 of the 8-bit
 difference between the completed jobs and the jobs a record waits for. The
-two agree while the difference lies between -64 and 63. A record waits only
-for jobs taken before its own, and the job ring holds 64 jobs, so the
-difference is never below -63. A job held behind a backward job waits for
-that job alone, and fewer than 64 jobs can complete between the two, so the
-difference never exceeds 63. Every top-level test passes on the copy. The bound rests on the ring and on
-completion in ring order, which lie outside the front end, and no proof of
-it at the top level exists, so the row is open.
+two agree while the difference lies between -64 and 63. Every top-level
+test passes on the copy. Its proof (``dv/mutants/eqy/m77.sby``) takes
+``msm_fe_job`` and ``msm_fe_bwd_disp`` in one wrapper, follows one backward
+job picked by a free input from its job record to the dispatch, and proves
+by induction (depth 2) that the planted compare agrees with the design's
+there and that the difference stays between -64 and 0. Its assumptions are
+properties of the interface: reset in the first cycle only, the ring offers
+a job only while fewer than 64 are taken and not complete, a completion
+pulses only for a job handed out and not yet done, a backward job completes
+only after the dispatch has taken its job record, and job records arrive in
+hand-out order with their own job's count, at most 64 pending. Dropping the
+second or the fourth makes the proof fail. The proof's copy of
+``msm_fe_job`` writes out its one ``$onhot``, which the proofs' reader
+lacks.
 
 The results come from ``scripts/mutants.py run --jobs 2 --record`` over the
 16 rows on the tree of ``da67a49``, after the unmutated
