@@ -1668,9 +1668,10 @@ faults.
 
 The optimizer's timing changes and the first front-end changes moved four
 rows, which keep their faults on the lines that now do their jobs (``m68``,
-``m70``, ``m74`` and ``m78``). ``m74``'s text now also opens the update
-record's select above the record ready on which it was drawn, so its line
-number names the record ready's copy.
+``m70``, ``m74`` and ``m78``), and the final front-end changes moved
+``m70``, ``m74`` and ``m79`` again. ``m74``'s text now also opens the
+update record's select above the record ready on which it was drawn, so its
+line number names the record ready's copy.
 
 .. list-table:: Rows over the backward path
    :header-rows: 1
