@@ -1714,7 +1714,7 @@ line number names the record ready's copy.
      - killed
      - ``optim-test``
    * - ``m70``
-     - ``msm_fe_bwd_disp.sv:395``
+     - ``msm_fe_bwd_disp.sv:409``
      - control
      - the off-chip queue count keeps its pop (``- 1'b1`` dropped)
      - killed
@@ -1738,7 +1738,7 @@ line number names the record ready's copy.
      - killed
      - ``onchip-test-nb4``
    * - ``m74``
-     - ``msm_fe_bwd_disp.sv:202``
+     - ``msm_fe_bwd_disp.sv:206``
      - control
      - the record ready's condition inverted
      - killed
