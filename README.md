@@ -453,16 +453,13 @@ These are checks that were not run, were run with less reach than the design nee
   latency seen. At the reduced size it runs at a 16-cycle latency, because
   the landing buffer has only 64 slots there, and the two margins give the
   same peak, so there it checks the bound but not the margin's effect.
-- The seed sweep (`make soak` at both sizes) last ran on commit 05f03c2,
-  whose RTL is the release 1.0 RTL, with a 70-minute budget at two jobs: seeds
-  2000 to 2059 of every random test at both sizes, with drawn memory, sink
-  and register settings, 840 runs in 50 minutes, all started and all
+- The seed sweep (`make soak` at both sizes) last ran on the final RTL
+  (commit b7fd0f1) at two jobs: seeds 2000 to 2029 of every random test at
+  both sizes, the two random backward streams included, with drawn memory,
+  sink and register settings, 540 runs in 27 minutes, all started and all
   passed. The directed tests were not run with this sweep (they run in
   `make test` on their fixed seeds). The sweep is a sample of seeds, not a
-  proof. It was not rerun with the backward path. On the current RTL 120
-  runs outside the suite passed: the two random backward streams on seeds
-  100 to 139 and four directed backward tests on seeds 100 to 109, at full
-  size.
+  proof.
 - Coverage (`make coverage`) is measured on the reduced-size top-level build,
   because the instrumented full-size model takes too long to compile, and is
   not part of CI: its last run, on the final RTL, took 19 minutes with
