@@ -67,21 +67,20 @@ for software is `sw/msm_regs.h`, generated from `sw/msm_regs.json` by
 
 ## Status
 
-Release 1.0 was stated on commit d565b47, with `ID` reading 0x4D534D01.
-Since then the training backward path has been added and tested at the top
-level, and `ID` reads 0x4D534D02, the major version of the register map and
-descriptors that backward jobs need. Release 2.0 is not stated: the closure
-of the backward path (its proofs, a mutant draw over its lines, coverage,
-full-size synthesis and unit layouts) has not been done. The table gives, for
-each check of release 1.0, what ran on the current RTL.
+Release 2.0 is stated on this code, with `ID` reading 0x4D534D02. It adds the
+training backward path to release 1.0 (commit d565b47, `ID` 0x4D534D01).
+Every check of release 1.0 and of the backward path's closure ran on the
+final RTL, and no known fault corrupts data or hangs the block:
 
-| check | target | current RTL | make target |
+| check | target | final RTL | make target |
 | --- | --- | --- | --- |
-| lint, elaboration, unit and top-level tests, proofs, every mutant row | pass from a clean clone, aim 30 minutes on 8 cores | passed in 21 minutes 36 seconds; 65 mutant rows, 0 open | `make ci` (`.ci/run`) |
+| lint, elaboration, unit and top-level tests, proofs, every mutant row | pass from a clean clone, aim 30 minutes on 8 cores | passed in 29 minutes 13 seconds; 85 mutant rows, 0 open | `make ci` (`.ci/run`) |
 | performance at 400-cycle latency, seeds 1 to 3, forward and backward | bus >= 85%, >= 0.9 rows per cycle, wait <= 10% | every target met: forward bus 95.2% at worst, 0.928 rows per cycle, wait 4.5% at worst; backward bus 87.7% at worst | `make perf` |
-| line and branch coverage of `rtl/`, cover properties | 90%, all | not run; 100.0%, 100.0% and 23 of 23 on the release 1.0 RTL | `make coverage` |
-| full-size synthesis at 450 MHz, slow corner | no negative slack | not run; +67 ps by the layout estimate on the release 1.0 RTL | `make synth` |
-| unit-by-unit layout at the reduced size | routed, no violation, slack met at WC and BC, equal to the RTL | not run; all 11 units met on the release 1.0 RTL, `msm_optim` never laid out | `make pnr` |
+| line and branch coverage of `rtl/`, cover properties | 90%, all | 100.0%, 100.0% and 44 of 44 | `make coverage` |
+| full-size synthesis at 450 MHz, slow corner | no negative slack | +86 ps by the layout estimate | `make synth` |
+| unit-by-unit layout at the reduced size | routed, no violation, slack met at WC and BC, equal to the RTL | all 12 units met, `msm_optim` among them | `make pnr` |
+| netlist simulation of the whole reduced block | reset check, `bf16_single_table` and a backward test pass, planted faults caught | all pass, 5 of 5 faults caught | `make pnr-gatesim`, `make pnr-gatesim-fault` |
+| seed sweep at both sizes | every run passes | 540 runs, none failed | `make soak` |
 
 ## Layout
 
@@ -134,11 +133,11 @@ Mutants m51 and m59 have no target that kills them; they run in CI as
 waived rows (see the known issues). `make soak` runs the random tests on many seeds with
 drawn memory, sink and register settings at both sizes (see `dv/README.rst`).
 A clean `.ci/run` from a fresh clone of the current code, with an empty HOME
-and nothing else running, passed in 21 minutes 36 seconds on the 8-core
-machine with one job per core. The whole mutant table ran once the tests
-and the proofs had passed, and its longest rows were the two waived ones,
-which run every top-level test (599 and 585 seconds). It printed 56
-killed, 7 proved equivalent, 2 waived and 0 open of 65 rows.
+and nothing else running, passed in 29 minutes 13 seconds on the 8-core machine
+with one job per core. The whole mutant table ran once the tests and the
+proofs had passed, and its longest rows were the two waived ones, which run
+every top-level test. It printed 74 killed, 9 proved equivalent,
+2 waived and 0 open of 85 rows.
 
 ## Measured results
 
@@ -182,7 +181,7 @@ Verification:
 | branches of `rtl/` covered | 90% | 100.0% (1,812 of 1,812), same run | `make coverage` |
 | cover properties reached | all | 44 of 44, among them the staging full on either reducer, a row of 1,024 or more references, consecutive rows sharing a state line, a write-ID pool empty and every skip cause | `make coverage` |
 | properties proved unbounded | all listed | read and write ID pools (both table ports inside the read engine, and every write ID back within a bound), merger and optimizer staging (admission bound, one tracked bag's pairing, the whole optimizer's pairing) in full, at small sizes; every landing property but the drain bound (see known issues) | `make prove` |
-| planted test bugs killed, proved equivalent or waived | every row | 65 rows: 56 killed (4 of them the planted proof faults), 7 proved equivalent, 2 waived, 0 open; m62 to m64 bring back m22, m36 and m57 | `make mutants` |
+| planted test bugs killed, proved equivalent or waived | every row | 85 rows: 74 killed (8 of them the planted proof faults), 9 proved equivalent, 2 waived, 0 open; m65 to m80 drawn over the lines the backward path added or changed | `make mutants` |
 
 Synthesis at the ASAP7 slow corner, 2,222 ps (450 MHz), full size
 (`make synth`, 9 minutes on three threads, 6.0 GB peak), on the final RTL:
@@ -503,10 +502,10 @@ These are checks that were not run, were run with less reach than the design nee
   and a dropped one look the same. The on-chip unit testbench watches the
   scrub handshakes and sees writes land with the line's scrub in flight,
   in a candidate register and in the queue.
-- A clean `.ci/run` took 21 minutes 36 seconds on 8 cores with nothing
-  else running. An earlier clean run of nearly the same code shared the
-  machine with performance and proof runs and took 40 minutes, so the
-  figure depends on the machine's load.
+- A clean `.ci/run` took 29 minutes 13 seconds on 8 cores with nothing else
+  running. Runs of earlier code that shared the machine with performance
+  and proof runs took up to 40 minutes, so the figure depends on the
+  machine's load.
 
 ### Limits of the specification
 
