@@ -1432,7 +1432,7 @@ first, and stops at its first failing test, which the table records. A row
 of a unit test runs the test's build sizes in turn, the size that killed it
 last time first, builds each size just before it runs, and stops at its
 first failure. A row of a proof target (``prove-rde``, ``prove-merger``,
-``prove-landing``) runs the unit's proof tasks in the same way. A row with a
+``prove-landing``, ``prove-optim``) runs the unit's proof tasks in the same way. A row with a
 proof in ``dv/mutants/eqy`` runs that proof in place of its target, because
 an equivalent copy cannot fail a test. A waived row survives and so runs
 every test. It starts first, with half the jobs, so that it does not run on
@@ -1476,18 +1476,27 @@ out of CI (``ci`` set to ``no``), and an open row fails the run.
      - 0
      - 0
      -
-   * - ``p01`` to ``p04``
-     - 4
+   * - ``m65`` to ``m80``
+     - 14
+     - 2
+     - 0
+     - 0
+     -
+   * - ``p01`` to ``p08``
+     - 8
      - 0
      - 0
      - 0
      -
-   * - All 65 rows
-     - 56
-     - 7
+   * - All 85 rows
+     - 74
+     - 9
      - 2
      - 0
      -
+
+The counts are those of the clean ``.ci/run`` of the final tree, which ran
+every row (``make mutants`` inside ``make ci``).
 
 Restored rows
 -------------
