@@ -332,7 +332,10 @@ be.
   mean would avoid them, but changes the method of every unit.
 - `msm_frontend` (928 lines, most of them wiring and declarations) and
   `msm_onchip` (826 lines with its assertions) are past the size at which a
-  module is usually split.
+  module is usually split. The constant function `tree_levels`, which
+  counts the compressor levels of a carry-save tree, is repeated in
+  `msm_fp32_mul`, `msm_row_locate` and `msm_fe_job`, where the package
+  would hold it once.
 - A tier line whose word turns uncorrectable between the target row's read
   (which would have skipped the row) and its write-back loses the row's
   bytes in that word when the row covers the word only in part: the
