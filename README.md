@@ -332,10 +332,14 @@ be.
   mean would avoid them, but changes the method of every unit.
 - `msm_frontend` (928 lines, most of them wiring and declarations) and
   `msm_onchip` (826 lines with its assertions) are past the size at which a
-  module is usually split. The constant function `tree_levels`, which
-  counts the compressor levels of a carry-save tree, is repeated in
-  `msm_fp32_mul`, `msm_row_locate` and `msm_fe_job`, where the package
-  would hold it once.
+  module is usually split. The carry-save compressor tree (the loop of 3:2
+  compressors over the partial-product rows, and the constant function
+  `tree_levels` that counts its levels) is written out three times, in
+  `msm_fp32_mul`, `msm_row_locate` and `msm_fe_job`, where one module in
+  `rtl/common` taking the rows and returning the sum and carry would serve
+  all three. It was left as it is because the change would touch the
+  reducer, merger, optimizer and front end after their layouts and
+  equivalence checks.
 - A tier line whose word turns uncorrectable between the target row's read
   (which would have skipped the row) and its write-back loses the row's
   bytes in that word when the row covers the word only in part: the
