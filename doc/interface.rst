@@ -405,6 +405,9 @@ row follow from the ring contents alone.
    * - ``count``
      - 0 to 16
      - number of valid ranges, ranges 0 to ``count - 1``
+   * - ``exp_offset``
+     - -16 to 15
+     - exponent offset ``k`` of the table's FP8 ranges (see Row formats)
    * - ``last_row[r]``
      - 32 bits
      - last row number of range ``r``, inclusive
@@ -418,8 +421,8 @@ row follow from the ring contents alone.
      - 1 bit
      - 0 off-chip, 1 on-chip
    * - ``fmt[r]``
-     - 2 bits
-     - row format: 0 FP32, 1 BF16, 2 FP16, 3 INT8
+     - 3 bits
+     - row format: 0 FP32, 1 BF16, 2 FP16, 3 INT8, 4 E4M3, 5 E5M2
 
 Ranges are consecutive. Range ``r`` covers rows ``first_row[r]`` to
 ``last_row[r]``, where ``first_row[0] = 0`` and
@@ -450,8 +453,8 @@ first copy once every job naming it has completed.
 Staging and commit
 ------------------
 
-Map entries are written through staging registers. Software writes ``D`` and
-``count`` into ``MAP_META`` and the 1,536-bit map word into the 48
+Map entries are written through staging registers. Software writes ``D``,
+``count`` and ``exp_offset`` into ``MAP_META`` and the 1,536-bit map word into the 48
 ``MAP_STAGE`` registers, then writes ``MAP_CMD`` with the table, the copy and
 ``write`` = 1. The whole entry (meta and word) is replaced at once. A
 ``MAP_CMD`` write with ``write`` = 0 reads the entry of (copy, table) back
@@ -487,16 +490,18 @@ Range ``r`` occupies bits ``96r + 95`` to ``96r`` of the map word, and
      - ``3r+2``, 26
      -
    * - ``fmt``
-     - 92:91
-     - ``3r+2``, 28:27
+     - 93:91
+     - ``3r+2``, 29:27
      -
    * - reserved
-     - 95:93
-     - ``3r+2``, 31:29
+     - 95:94
+     - ``3r+2``, 31:30
      - written as zero
 
 A ``MAP_CMD`` commit is refused with SLVERR, changing nothing, when
-``MAP_META`` holds ``D`` above 256 or ``count`` above 16.
+``MAP_META`` holds ``D`` above 256 or ``count`` above 16, or when a valid
+range (``r`` below ``count``) of the staged word has ``fmt`` 6 or 7. The
+format of a range at or above ``count`` is not checked.
 
 Row formats
 ===========
@@ -524,9 +529,63 @@ at most 16. Elements are little-endian.
      - ``P + 4``, ``P = 4 * ceil(D / 4)``
      - signed element ``e`` at byte ``e``, FP16 scale at byte ``P``, FP16 bias
        at byte ``P + 2``
+   * - E4M3
+     - ``D``
+     - element ``e`` at byte ``e``
+   * - E5M2
+     - ``D``
+     - element ``e`` at byte ``e``
 
 Bytes of a row's lines beyond the row's bytes are ignored (their ECC is
-still checked on the on-chip tier).
+still checked on the on-chip tier). A 256-element row takes 16 lines in FP32,
+8 in BF16 and FP16, 5 in INT8 and 4 in E4M3 and E5M2.
+
+FP8 formats
+-----------
+
+E4M3 and E5M2 are the 8-bit floating-point formats of the OCP 8-bit
+Floating Point Specification (OFP8). A byte holds a sign bit ``s``, an
+exponent field ``E`` and a mantissa field ``M``.
+
+.. list-table:: FP8 encodings
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Property
+     - E4M3
+     - E5M2
+   * - fields
+     - ``s`` bit 7, ``E`` bits 6:3, ``M`` bits 2:0
+     - ``s`` bit 7, ``E`` bits 6:2, ``M`` bits 1:0
+   * - exponent bias
+     - 7
+     - 15
+   * - zero
+     - ``E`` = 0, ``M`` = 0 (both signs)
+     - ``E`` = 0, ``M`` = 0 (both signs)
+   * - subnormal
+     - ``E`` = 0, ``M`` > 0: ``(-1)^s * M/8 * 2^-6``
+     - ``E`` = 0, ``M`` > 0: ``(-1)^s * M/4 * 2^-14``
+   * - normal
+     - ``E`` > 0 and not NaN: ``(-1)^s * (1 + M/8) * 2^(E-7)``
+     - 0 < ``E`` < 31: ``(-1)^s * (1 + M/4) * 2^(E-15)``
+   * - infinity
+     - none
+     - ``E`` = 31, ``M`` = 0 (both signs)
+   * - NaN
+     - ``E`` = 15, ``M`` = 7 only (``0x7F``, ``0xFF``)
+     - ``E`` = 31, ``M`` > 0
+   * - largest finite magnitude
+     - 448 (``E`` = 15, ``M`` = 6)
+     - 57,344 (``E`` = 30, ``M`` = 3)
+
+Every FP8 element of a table is scaled by ``2^k``, where ``k`` is the
+table's ``exp_offset`` in the map copy the job names. The element value is
+the decoded value times ``2^k``, exactly: every encoding at every ``k`` from
+-16 to 15 is a normal FP32 value or a zero, so no rounding takes place. A
+zero keeps its sign, an E5M2 infinity stays an infinity of its sign, and a
+NaN becomes ``0x7FC00000``. The offset applies only to the table's E4M3 and
+E5M2 ranges, and ranges of other formats ignore it.
 
 Arithmetic
 ==========
@@ -538,7 +597,8 @@ inputs and do not depend on timing, backpressure, merges or the order of
 memory responses.
 
 Element value
-  BF16 and FP16 elements convert to FP32 exactly. An INT8 element ``q``
+  BF16 and FP16 elements convert to FP32 exactly, and E4M3 and E5M2 elements
+  as given under FP8 formats. An INT8 element ``q``
   becomes ``q * scale + bias`` with the scale and bias converted to FP32, the
   product exact in FP32 and the add rounded. In weighted-sum mode the value
   is multiplied by the FP32 weight of its index and rounded. Sum and mean
@@ -844,7 +904,8 @@ Conversion
   ``w'`` is written in the row's format: FP32 as computed, BF16 and FP16
   rounded to nearest even. An FP16 result beyond the format's range becomes
   an infinity of the same sign, and a NaN becomes ``0x7FC0`` in BF16 and
-  ``0x7E00`` in FP16. ``a'`` is written as FP32. INT8 rows are not trained.
+  ``0x7E00`` in FP16. ``a'`` is written as FP32. INT8, E4M3 and E5M2 rows are
+not trained.
 
 Writes
 ------
@@ -926,7 +987,8 @@ that applies.
      - ``rows[u]`` is outside the table's ranges, an off-chip target row
        crosses a 4 KB page, or an on-chip target row runs past the tier
    * - ``target_fmt``
-     - the target row's range has the INT8 format
+     - the target row's range has a format that cannot be trained (INT8,
+       E4M3 or E5M2)
    * - ``stride_short``
      - the target row's range has a stride smaller than the row's line count,
        so the row's write-back would reach the next row
@@ -1119,7 +1181,7 @@ Address bits 1:0 are ignored. The port answers OKAY except where stated.
    * - 0x0000
      - ``ID``
      - RO
-     - 0x4D534D02
+     - 0x4D534D03
      - block identifier and major version
    * - 0x0004
      - ``CTRL``
@@ -1252,16 +1314,18 @@ ID
      - Meaning
    * - ``major``
      - 7:0
-     - 0x02
+     - 0x03
      - major version of the release
    * - ``block``
      - 31:8
      - 0x4D534D
      - block identifier, "MSM" in ASCII
 
-Release 1.0 read 0x4D534D01. The register map and descriptors of backward
-jobs make this major version 2, read as 0x4D534D02. A minor release that
-keeps the register map keeps the value of ``major``.
+Release 1.0 read 0x4D534D01, and release 2.0, with the register map and
+descriptors of backward jobs, 0x4D534D02. The map entry of the FP8 formats
+(the three-bit range format and ``exp_offset``) makes this major version 3,
+read as 0x4D534D03. A minor release that keeps the register map keeps the
+value of ``major``.
 
 CTRL
 ----
@@ -1379,6 +1443,10 @@ MAP_META and MAP_CMD
      - 13:5
      - 0
      - ``D``, 0 to 256 (a larger value is held but refuses a commit)
+   * - ``exp_offset``
+     - 18:14
+     - 0
+     - ``k`` of the table's FP8 ranges, two's complement, -16 to 15
 
 .. list-table:: MAP_CMD
    :header-rows: 1
@@ -1650,7 +1718,7 @@ changes the number or order of vectors.
      - the row is not updated
    * - 10
      - ``target_fmt``
-     - a backward job's target row has the INT8 format
+     - a backward job's target row has a format that cannot be trained
      - the row is not updated
    * - 11
      - ``stride_short``

@@ -34,6 +34,7 @@ package msm_pkg;
   localparam int ORD_W = 24;
   localparam int STRIDE_W = 16;
   localparam int INDEX_W = 32;
+  localparam int EXP_OFFSET_W = 5;
 
   // bag slots and jobs
   localparam int BAG_SLOTS = 64;
@@ -103,11 +104,14 @@ package msm_pkg;
   localparam int FP_MUL_STAGES = 2;
   localparam int OPT_STEP_STAGES = 38;
 
-  typedef enum logic [1:0] {
-    FMT_FP32 = 2'd0,
-    FMT_BF16 = 2'd1,
-    FMT_FP16 = 2'd2,
-    FMT_INT8 = 2'd3
+  // 6 and 7 are refused at a map commit
+  typedef enum logic [2:0] {
+    FMT_FP32 = 3'd0,
+    FMT_BF16 = 3'd1,
+    FMT_FP16 = 3'd2,
+    FMT_INT8 = 3'd3,
+    FMT_E4M3 = 3'd4,
+    FMT_E5M2 = 3'd5
   } fmt_e;
 
   typedef enum logic [1:0] {
@@ -176,7 +180,7 @@ package msm_pkg;
 
   // placement map
   typedef struct packed {
-    logic [2:0] rsvd;
+    logic [1:0] rsvd;
     fmt_e fmt;
     tier_e tier;
     logic [LINE_ADDR_W-1:0] base;
@@ -191,7 +195,9 @@ package msm_pkg;
   localparam int MAP_WORD_W = $bits(map_word_t);
   localparam int MAP_STAGE_WORDS = MAP_WORD_W / 32;
 
+  // exp_offset is two's complement, -16 to 15, and scales the table's FP8 ranges
   typedef struct packed {
+    logic [EXP_OFFSET_W-1:0] exp_offset;
     logic [DIM_W-1:0] dim;
     logic [RANGE_CNT_W-1:0] count;
   } map_meta_t;
@@ -247,6 +253,7 @@ package msm_pkg;
     logic [ORD_W-1:0] ord;
     logic last;
     fmt_e fmt;
+    logic [EXP_OFFSET_W-1:0] exp_offset;
     logic [DIM_W-1:0] dim;
     logic weighted;
     logic [31:0] weight;
@@ -496,7 +503,7 @@ package msm_pkg;
   localparam logic [15:0] REG_STAT_BASE = 16'h0400;
   localparam logic [15:0] REG_RING_BASE = 16'h1000;
 
-  localparam logic [31:0] ID_VALUE = 32'h4D53_4D02;
+  localparam logic [31:0] ID_VALUE = 32'h4D53_4D03;
 
   // CTRL fields
   localparam int CTRL_ENABLE = 0;
@@ -607,6 +614,7 @@ package msm_pkg;
     unique case (fmt)
       FMT_FP32: bytes = {1'b0, dim, 2'b00};
       FMT_BF16, FMT_FP16: bytes = {2'b00, dim, 1'b0};
+      FMT_E4M3, FMT_E5M2: bytes = {3'b000, dim};
       default: bytes = ({3'b000, dim} + 12'd7) & ~12'd3;
     endcase
     return ROW_LINES_W'((bytes + 12'd63) >> 6);

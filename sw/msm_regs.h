@@ -26,11 +26,11 @@
 
 /* ID (RO): block identifier and major version */
 #define MSM_REG_ID                               0x0000u
-#define MSM_ID_RESET                             0x4D534D02u
+#define MSM_ID_RESET                             0x4D534D03u
 #define MSM_ID_MAJOR_SHIFT                       0
 #define MSM_ID_MAJOR_WIDTH                       8
 #define MSM_ID_MAJOR_MASK                        0x000000FFu
-#define MSM_ID_MAJOR_VALUE                       0x00000002u
+#define MSM_ID_MAJOR_VALUE                       0x00000003u
 #define MSM_ID_BLOCK_SHIFT                       8
 #define MSM_ID_BLOCK_WIDTH                       24
 #define MSM_ID_BLOCK_MASK                        0xFFFFFF00u
@@ -87,7 +87,7 @@
 #define MSM_SCHED_MARGIN_LINES_WIDTH             11
 #define MSM_SCHED_MARGIN_LINES_MASK              0x000007FFu
 
-/* MAP_META (RW): staged row length and range count */
+/* MAP_META (RW): staged row length, range count and FP8 exponent offset */
 #define MSM_REG_MAP_META                         0x0020u
 #define MSM_MAP_META_RESET                       0x00000000u
 #define MSM_MAP_META_COUNT_SHIFT                 0
@@ -96,6 +96,9 @@
 #define MSM_MAP_META_DIM_SHIFT                   5
 #define MSM_MAP_META_DIM_WIDTH                   9
 #define MSM_MAP_META_DIM_MASK                    0x00003FE0u
+#define MSM_MAP_META_EXP_OFFSET_SHIFT            14
+#define MSM_MAP_META_EXP_OFFSET_WIDTH            5
+#define MSM_MAP_META_EXP_OFFSET_MASK             0x0007C000u
 
 /* MAP_CMD (RW): map commit or read-back; a write starts the command */
 #define MSM_REG_MAP_CMD                          0x0024u
@@ -517,10 +520,10 @@
 #define MSM_RANGE_TIER_SHIFT                     26
 #define MSM_RANGE_TIER_MASK                      0x04000000u
 #define MSM_RANGE_FMT_BIT                        91
-#define MSM_RANGE_FMT_WIDTH                      2
+#define MSM_RANGE_FMT_WIDTH                      3
 #define MSM_RANGE_FMT_WORD                       2
 #define MSM_RANGE_FMT_SHIFT                      27
-#define MSM_RANGE_FMT_MASK                       0x18000000u
+#define MSM_RANGE_FMT_MASK                       0x38000000u
 
 /* error causes, 2 bytes, bit offsets */
 #define MSM_ERR_ROW_RESP_BIT                     0
@@ -606,6 +609,8 @@
 #define MSM_FMT_BF16                             1
 #define MSM_FMT_FP16                             2
 #define MSM_FMT_INT8                             3
+#define MSM_FMT_E4M3                             4
+#define MSM_FMT_E5M2                             5
 #define MSM_POOL_SUM                             0
 #define MSM_POOL_MEAN                            1
 #define MSM_POOL_WSUM                            2

@@ -11,7 +11,7 @@ module tb_gate_reset;
 
   // register map reset values
   localparam logic [AXIL_ADDR_W-1:0] REG_ID = 16'h0000;
-  localparam logic [AXIL_DATA_W-1:0] ID_RESET = 32'h4D53_4D02;
+  localparam logic [AXIL_DATA_W-1:0] ID_RESET = 32'h4D53_4D03;
   localparam logic [AXIL_ADDR_W-1:0] REG_STATUS = 16'h0008;
   localparam logic [AXIL_DATA_W-1:0] STATUS_RESET = 32'h0000_0001;
 

@@ -607,7 +607,7 @@ void test_register_model() {
   msm::RegisterModel regs(model);
   std::optional<uint32_t> data;
   CHECK_EQ(regs.read(msm::reg::kId, data), msm::reg::kOkay);
-  CHECK_EQ(*data, 0x4D534D02u);
+  CHECK_EQ(*data, 0x4D534D03u);
   CHECK_EQ(regs.read(0x001C, data), msm::reg::kSlvErr);
   CHECK_EQ(regs.write(0x0408, 1, 0xF), msm::reg::kSlvErr);
   CHECK_EQ(regs.read(msm::reg::kMergeWindow, data), msm::reg::kOkay);

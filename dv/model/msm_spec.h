@@ -53,7 +53,7 @@ constexpr uint32_t kRowsSkipped = 0x048C;
 constexpr uint32_t kTbl0Writes = 0x0490;
 constexpr uint32_t kTbl1Writes = 0x0494;
 
-constexpr uint32_t kIdValue = 0x4D534D02;
+constexpr uint32_t kIdValue = 0x4D534D03;
 constexpr uint32_t kCtrlEnable = 1u << 0;
 constexpr uint32_t kCtrlStop = 1u << 1;
 constexpr uint32_t kCtrlFullCredit = 1u << 2;

@@ -5,7 +5,7 @@ module tb_regs;
   localparam int WATCHDOG = 2000000;
   localparam int MAP_RSP_DELAY = 3;
   localparam int IDLE_UNITS = 10;
-  localparam logic [31:0] ID_EXPECTED = 32'h4D53_4D02;
+  localparam logic [31:0] ID_EXPECTED = 32'h4D53_4D03;
 
   logic                        clk;
   logic                        rst_n;
