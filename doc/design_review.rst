@@ -418,6 +418,20 @@ worked through its meeting points with the forward units.
        ``backward_state_lines`` (consecutive rows sharing state lines, also
        across a table boundary).
 
+FP8 row formats
+---------------
+
+The FP8 row formats were reviewed in the same way before their design,
+against the requirements and the architecture's section on them, with the
+cases worked through the placement map, the reducer's unpack and the
+backward path's target checks. No fault was found. The review confirmed that
+every E4M3 and E5M2 encoding at every exponent offset from -16 to 15 is a
+normal or zero FP32 value, so the unpack needs no rounding, and that 8-bit
+rows run at half the bytes per cycle of 16-bit rows, 0.5 rows per cycle per
+path for 128-element rows, for which no rate is specified. The tests that
+cover the formats are listed in the verification document, under FP8 row
+formats.
+
 Invariants
 ----------
 
