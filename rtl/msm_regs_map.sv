@@ -33,8 +33,9 @@ module msm_regs_map
     input  map_word_t i_map_rsp_word
 );
 
-  localparam int META_DIM_LSB = RANGE_CNT_W;
   localparam int META_COUNT_LSB = 0;
+  localparam int META_DIM_LSB = RANGE_CNT_W;
+  localparam int META_EXP_OFFSET_LSB = META_DIM_LSB + DIM_W;
 
   logic                       map_valid_r;
   logic                       map_busy_r;
@@ -48,12 +49,37 @@ module msm_regs_map
   logic                       map_issue;
   logic                       map_refuse;
   logic                       meta_bad;
+  map_word_t                  stage_ranges;
+  logic      [NUM_RANGES-1:0] fmt_reserved;
+  logic      [NUM_RANGES-1:0] range_valid;
+  logic                       stage_bad_r;
   logic      [    DATA_W-1:0] map_cmd_value;
 
-  // a write to a copy named by an engine-owned entry, or of bad meta, is refused
+  // staged entry check, a valid range in format 6 or 7 refuses like bad meta
+  assign meta_bad     = stage_meta_r.dim > DIM_W'(MAX_DIM) || stage_meta_r.count > RANGE_CNT_W'(NUM_RANGES);
+  assign stage_ranges = map_word_t'(stage_word);
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANGES; r++) begin
+      fmt_reserved[r] = stage_ranges[r].fmt[2] && stage_ranges[r].fmt[1];
+      range_valid[r]  = stage_meta_r.count > RANGE_CNT_W'(r);
+    end
+  end
+
+  // The check is registered, so it lags the staging flops by one cycle. A
+  // command write executes at least two cycles after any staging write or
+  // read-back (a_stage_settled).
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_bad_r <= 1'b0;
+    end else begin
+      stage_bad_r <= meta_bad || |(fmt_reserved & range_valid);
+    end
+  end
+
+  // a write to a copy named by an engine-owned entry, or of a bad entry, is refused
   assign map_cmd_value = i_wr_data;
-  assign meta_bad      = stage_meta_r.dim > DIM_W'(MAX_DIM) || stage_meta_r.count > RANGE_CNT_W'(NUM_RANGES);
-  assign map_refuse    = map_cmd_value[MAP_CMD_WRITE] && (meta_bad || i_copy_used[map_cmd_value[MAP_CMD_COPY]]);
+  assign map_refuse    = map_cmd_value[MAP_CMD_WRITE] && (stage_bad_r || i_copy_used[map_cmd_value[MAP_CMD_COPY]]);
   assign map_issue = i_cmd_write && !map_refuse;
   assign o_refuse = map_refuse;
 
@@ -84,8 +110,9 @@ module msm_regs_map
       if (i_map_rsp_valid && map_busy_r && !map_write_r) begin
         stage_meta_r <= i_map_rsp_meta;
       end else if (i_meta_write) begin
-        stage_meta_r.dim   <= i_wr_data[META_DIM_LSB+:DIM_W];
-        stage_meta_r.count <= i_wr_data[META_COUNT_LSB+:RANGE_CNT_W];
+        stage_meta_r.exp_offset <= i_wr_data[META_EXP_OFFSET_LSB+:EXP_OFFSET_W];
+        stage_meta_r.dim        <= i_wr_data[META_DIM_LSB+:DIM_W];
+        stage_meta_r.count      <= i_wr_data[META_COUNT_LSB+:RANGE_CNT_W];
       end
     end
   end
@@ -122,9 +149,10 @@ module msm_regs_map
 
   // register read-back
   always_comb begin
-    o_meta_rdata                              = '0;
-    o_meta_rdata[META_DIM_LSB+:DIM_W]         = stage_meta_r.dim;
-    o_meta_rdata[META_COUNT_LSB+:RANGE_CNT_W] = stage_meta_r.count;
+    o_meta_rdata                                    = '0;
+    o_meta_rdata[META_EXP_OFFSET_LSB+:EXP_OFFSET_W] = stage_meta_r.exp_offset;
+    o_meta_rdata[META_DIM_LSB+:DIM_W]               = stage_meta_r.dim;
+    o_meta_rdata[META_COUNT_LSB+:RANGE_CNT_W]       = stage_meta_r.count;
   end
 
   always_comb begin
@@ -142,6 +170,16 @@ module msm_regs_map
   ));
   a_map_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_map_rsp_valid |-> map_busy_r && !map_valid_r);
+  a_stage_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_meta_write || i_stage_write || (i_map_rsp_valid && map_busy_r && !map_write_r) |=> !i_cmd_write);
+
+  c_refuse_fmt :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cmd_write && map_refuse && !i_copy_used[map_cmd_value[MAP_CMD_COPY]] && !meta_bad);
+  c_commit_exp_offset :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    map_issue && map_cmd_value[MAP_CMD_WRITE] && stage_meta_r.exp_offset != '0);
 `endif
 
 endmodule
