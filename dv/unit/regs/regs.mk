@@ -3,7 +3,8 @@ REGS_DIR    := dv/unit/regs
 REGS_BUILD  ?= $(BUILD)/regs
 REGS_SEEDS  ?= 1 2 3
 REGS_RTL    := rtl/msm_pkg.sv $(wildcard rtl/common/*.sv) $(wildcard rtl/macros/*.sv) \
-               rtl/msm_regs_access.sv rtl/msm_regs_ring.sv rtl/msm_regs_map.sv rtl/msm_regs.sv
+               rtl/msm_regs_access.sv rtl/msm_regs_ring.sv rtl/msm_regs_map.sv rtl/msm_regs.sv \
+               rtl/msm_placement.sv
 REGS_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl \
                --x-assign unique --x-initial unique -O2 --top-module tb_regs
 STATUS_RTL  := rtl/msm_pkg.sv rtl/msm_status.sv
