@@ -71,6 +71,15 @@ A ``MAP_CMD`` write sends one ``map_cmd_t`` to the placement map and holds
 its write response until ``o_rsp_valid`` returns. A read-back loads the
 response meta and word into the staging registers.
 
+The commit check of the staged entry (``D`` above 256, count above 16, or a
+range below the count with format 6 or 7) is registered every cycle from the
+staging flops. It reads the count and the top two format bits of each range,
+not the whole 1,536-bit word. The flop lags the staging registers by one
+cycle, which is safe because the write state machine executes a ``MAP_CMD``
+write no earlier than the third cycle after any staging write or read-back.
+The copy-in-use reduction stays combinational in the execute cycle, since
+the ring can change in any cycle.
+
 ``msm_regs`` only connects three modules. The access module decodes each
 write into a strobe for its target and selects each read from the words that
 the other two present.
@@ -93,10 +102,12 @@ the other two present.
 Placement map (``msm_placement``)
 ---------------------------------
 
-Each copy holds, per table, the meta (``D`` and range count) in flops reset
-to zero and the 1,536-bit range word in a single-port RAM of 512 words (both
-copies), built from twelve 256 x 256 macros. A lookup returns meta and word
-exactly two cycles after the request handshake with no backpressure. A map
+Each copy holds, per table, the meta (``D``, range count and FP8 exponent
+offset, the fields of ``map_meta_t``) in flops reset to zero and the
+1,536-bit range word in a single-port RAM of 512 words (both copies), built
+from twelve 256 x 256 macros. A lookup returns meta and word exactly two
+cycles after the request handshake with no backpressure. The front end takes
+the exponent offset from the returned meta (``o_lkp_meta.exp_offset``). A map
 command takes the RAM in the cycle after it is first offered, and lookups
 are refused in that cycle only, so neither ready depends on a valid of the
 other side. Commands complete within a few cycles.
