@@ -34,8 +34,8 @@ While ``i_rst_n`` is low, every ``valid`` and ``ready`` output of every port is
 low and ``o_irq`` is low, so no port accepts or offers a transfer. Reset
 returns every queue, counter, credit pool, pointer and state table to idle and
 every register to the reset value given in the register tables. In both map
-copies the row length ``D`` and the range count of every table reset to 0
-(not configured). SRAM contents are not cleared and are unknown until written.
+copies the row length ``D``, the range count and the exponent offset of every
+table reset to 0 (not configured). SRAM contents are not cleared and are unknown until written.
 This covers the on-chip tier data, the placement-map ranges, the job ring
 entries and the ``JOB_STATUS`` words.
 
@@ -1217,7 +1217,7 @@ Address bits 1:0 are ignored. The port answers OKAY except where stated.
      - ``MAP_META``
      - RW
      - 0
-     - staged ``D`` and range count
+     - staged ``D``, range count and exponent offset
    * - 0x0024
      - ``MAP_CMD``
      - RW
