@@ -236,37 +236,38 @@ module msm_fe_bwd_disp
 
   // rows of the bag
   always_comb begin
-    target_row             = '0;
-    target_row.meta.kind   = ROW_TARGET;
-    target_row.meta.tpos   = tab_r.pos;
-    target_row.meta.bag    = i_slot_seq;
-    target_row.meta.fmt    = rec_bag.fmt;
-    target_row.meta.dim    = tab_r.dim;
-    target_row.meta.weight = FP32_ONE;
-    target_row.line        = rec_bag.line;
-    target_row.lines       = rec_bag.lines;
+    target_row                 = '0;
+    target_row.meta.kind       = ROW_TARGET;
+    target_row.meta.tpos       = tab_r.pos;
+    target_row.meta.bag        = i_slot_seq;
+    target_row.meta.fmt        = rec_bag.fmt;
+    target_row.meta.dim        = tab_r.dim;
+    target_row.meta.exp_offset = tab_r.exp_offset;
+    target_row.meta.weight     = FP32_ONE;
+    target_row.line            = rec_bag.line;
+    target_row.lines           = rec_bag.lines;
 
-    state_row              = '0;
-    state_row.meta.kind    = ROW_STATE;
-    state_row.meta.tpos    = tab_r.pos;
-    state_row.meta.bag     = i_slot_seq;
-    state_row.meta.fmt     = FMT_FP32;
-    state_row.meta.dim     = DIM_W'(PART_LANES);
-    state_row.meta.weight  = FP32_ONE;
-    state_row.line         = rec_bag.state_line;
-    state_row.lines        = ROW_LINES_W'(1);
+    state_row                  = '0;
+    state_row.meta.kind        = ROW_STATE;
+    state_row.meta.tpos        = tab_r.pos;
+    state_row.meta.bag         = i_slot_seq;
+    state_row.meta.fmt         = FMT_FP32;
+    state_row.meta.dim         = DIM_W'(PART_LANES);
+    state_row.meta.weight      = FP32_ONE;
+    state_row.line             = rec_bag.state_line;
+    state_row.lines            = ROW_LINES_W'(1);
 
-    grad_row               = '0;
-    grad_row.meta.kind     = ROW_GRAD;
-    grad_row.meta.tpos     = tab_r.pos;
-    grad_row.meta.bag      = bag_r;
-    grad_row.meta.ord      = ord_r;
-    grad_row.meta.fmt      = job_r.gfmt == GFMT_BF16 ? FMT_BF16 : FMT_FP32;
-    grad_row.meta.dim      = tab_r.dim;
-    grad_row.meta.weighted = tab_r.factors;
-    grad_row.meta.weight   = tab_r.factors ? elem_factor : FP32_ONE;
-    grad_row.line          = grad_line;
-    grad_row.lines         = tab_r.grad_lines;
+    grad_row                   = '0;
+    grad_row.meta.kind         = ROW_GRAD;
+    grad_row.meta.tpos         = tab_r.pos;
+    grad_row.meta.bag          = bag_r;
+    grad_row.meta.ord          = ord_r;
+    grad_row.meta.fmt          = job_r.gfmt == GFMT_BF16 ? FMT_BF16 : FMT_FP32;
+    grad_row.meta.dim          = tab_r.dim;
+    grad_row.meta.weighted     = tab_r.factors;
+    grad_row.meta.weight       = tab_r.factors ? elem_factor : FP32_ONE;
+    grad_row.line              = grad_line;
+    grad_row.lines             = tab_r.grad_lines;
   end
 
   // references one a cycle; a bad one is left out and marks the bag

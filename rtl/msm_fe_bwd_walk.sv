@@ -270,6 +270,7 @@ module msm_fe_bwd_walk
     tab_meta.tab.table_id = i_tab.desc.table_id;
     tab_meta.tab.pos = i_tab.pos;
     tab_meta.tab.dim = dim;
+    tab_meta.tab.exp_offset = meta_r[par_r].exp_offset;
     tab_meta.tab.grad_lines = grad_row_lines(gfmt_r, dim);
     tab_meta.tab.grad_line = i_tab.desc.grad_line;
     tab_meta.tab.pitch_log = i_tab.desc.pitch_log;
@@ -454,7 +455,7 @@ module msm_fe_bwd_walk
       out_cause.bag_bad      = loc_diff[32] || loc_diff[31:0] > 32'(MAX_REFS);
       out_cause.row_order    = loc_side.order_bad;
       out_cause.row_addr     = loc_err;
-      out_cause.target_fmt   = !loc_miss && loc_fmt == FMT_INT8;
+      out_cause.target_fmt   = !loc_miss && !trainable(loc_fmt);
       out_cause.stride_short = loc_short;
     end
     out_skip = '{uniq: loc_side.uniq, cause: out_cause};

@@ -83,15 +83,16 @@ module msm_fe_classify
 
   // per-entry side data, carried on lane 0
   typedef struct packed {
-    logic                  first;
-    logic                  last;
-    logic                  new_sample;
-    logic                  new_job;
-    logic [TABLE_W-1:0]    tpos;
-    logic                  weighted;
-    logic [BAG_SLOT_W-1:0] bag;
-    logic [DIM_W-1:0]      dim;
-    lane_t                 lane;
+    logic                    first;
+    logic                    last;
+    logic                    new_sample;
+    logic                    new_job;
+    logic [TABLE_W-1:0]      tpos;
+    logic                    weighted;
+    logic [BAG_SLOT_W-1:0]   bag;
+    logic [DIM_W-1:0]        dim;
+    logic [EXP_OFFSET_W-1:0] exp_offset;
+    lane_t                   lane;
   } entry_t;
 
   typedef struct packed {
@@ -195,6 +196,7 @@ module msm_fe_classify
     entry.weighted      = act_weighted;
     entry.bag           = act_bag.bag;
     entry.dim           = slot_meta_r[act_ptr_r].dim;
+    entry.exp_offset    = slot_meta_r[act_ptr_r].exp_offset;
     entry.lane.use_elem = !act_token;
     entry.lane.csr_err  = !act_token && (i_idx_err[0] || (act_weighted && i_wgt_err[0]));
     entry.lane.weight   = act_weighted ? i_wgt_data[0] : FP32_ONE;
@@ -344,16 +346,17 @@ module msm_fe_classify
     loc_push.new_sample = loc_entry.new_sample;
     loc_push.new_job    = loc_entry.new_job;
     for (int k = 0; k < 2; k++) begin
-      loc_push.use_elem[k]          = lanes[k].use_elem && !lanes[k].csr_err && !loc_err[k];
-      loc_push.tier[k]              = loc_tier[k];
-      loc_push.row[k].line          = loc_line[k];
-      loc_push.row[k].lines         = loc_lines[k];
-      loc_push.row[k].meta.tpos     = loc_entry.tpos;
-      loc_push.row[k].meta.bag      = loc_entry.bag;
-      loc_push.row[k].meta.fmt      = loc_fmt[k];
-      loc_push.row[k].meta.dim      = loc_entry.dim;
-      loc_push.row[k].meta.weighted = loc_entry.weighted;
-      loc_push.row[k].meta.weight   = lanes[k].weight;
+      loc_push.use_elem[k]            = lanes[k].use_elem && !lanes[k].csr_err && !loc_err[k];
+      loc_push.tier[k]                = loc_tier[k];
+      loc_push.row[k].line            = loc_line[k];
+      loc_push.row[k].lines           = loc_lines[k];
+      loc_push.row[k].meta.tpos       = loc_entry.tpos;
+      loc_push.row[k].meta.bag        = loc_entry.bag;
+      loc_push.row[k].meta.fmt        = loc_fmt[k];
+      loc_push.row[k].meta.dim        = loc_entry.dim;
+      loc_push.row[k].meta.exp_offset = loc_entry.exp_offset;
+      loc_push.row[k].meta.weighted   = loc_entry.weighted;
+      loc_push.row[k].meta.weight     = lanes[k].weight;
       if (lanes[k].use_elem && lanes[k].csr_err) begin
         loc_push.err.csr_resp = 1'b1;
       end

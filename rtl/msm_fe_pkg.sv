@@ -69,14 +69,15 @@ package msm_fe_pkg;
   } rjob_t;
 
   typedef struct packed {
-    logic [TABLE_W-1:0]     table_id;
-    logic [TABLE_W-1:0]     pos;
-    logic [DIM_W-1:0]       dim;
-    logic [ROW_LINES_W-1:0] grad_lines;
-    logic [LINE_ADDR_W-1:0] grad_line;
-    logic [PITCH_LOG_W-1:0] pitch_log;
-    logic [31:0]            grad_rows;
-    logic                   factors;
+    logic [TABLE_W-1:0]      table_id;
+    logic [TABLE_W-1:0]      pos;
+    logic [DIM_W-1:0]        dim;
+    logic [EXP_OFFSET_W-1:0] exp_offset;
+    logic [ROW_LINES_W-1:0]  grad_lines;
+    logic [LINE_ADDR_W-1:0]  grad_line;
+    logic [PITCH_LOG_W-1:0]  pitch_log;
+    logic [31:0]             grad_rows;
+    logic                    factors;
   } rtable_t;
 
   typedef struct packed {
@@ -115,6 +116,11 @@ package msm_fe_pkg;
   function automatic logic [ROW_LINES_W-1:0] grad_row_lines(input gfmt_e gfmt,
                                                             input logic [DIM_W-1:0] dim);
     return row_lines(gfmt == GFMT_BF16 ? FMT_BF16 : FMT_FP32, dim);
+  endfunction
+
+  // formats the optimizer can write back
+  function automatic logic trainable(input fmt_e fmt);
+    return fmt == FMT_FP32 || fmt == FMT_BF16 || fmt == FMT_FP16;
   endfunction
 
 endpackage

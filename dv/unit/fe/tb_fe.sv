@@ -179,6 +179,8 @@ module tb_fe;
   longint                   last_bwd_row;
   real                      bus_cycles;
   int                       cover_cause    [ERR_W];
+  int                       cover_fp8_skip [    2];
+  int                       cover_fwd_fp8;
   int                       cover_bag_err  [ERR_W];
   int                       cover_chunked;
   int                       cover_passed;
@@ -230,9 +232,15 @@ module tb_fe;
     unique case (fmt)
       FMT_FP32: bytes = 4 * dim;
       FMT_BF16, FMT_FP16: bytes = 2 * dim;
+      FMT_E4M3, FMT_E5M2: bytes = dim;
       default: bytes = 4 * ((dim + 3) / 4) + 4;
     endcase
     return (bytes + 63) / 64;
+  endfunction
+
+  // exponent offset as a signed number for messages
+  function automatic int offset_of(logic [EXP_OFFSET_W-1:0] k);
+    return int'($signed(k));
   endfunction
 
   // placement: ranges follow one another from row 0
@@ -248,18 +256,18 @@ module tb_fe;
 
   // target lookup: 0 ok, 1 outside the ranges, 2 address error; format and stride checks apart
   function automatic int locate(int copy, int tbl, longint x, output tier_e tier, output fmt_e fmt,
-                                output longint line, output int lines, output bit int8,
+                                output longint line, output int lines, output bit frozen,
                                 output bit short);
     longint first;
     int dim;
-    dim   = int'(map_meta[copy][tbl].dim);
-    first = 0;
-    tier  = TIER_OFF;
-    fmt   = FMT_FP32;
-    line  = 0;
-    lines = 0;
-    int8  = 0;
-    short = 0;
+    dim    = int'(map_meta[copy][tbl].dim);
+    first  = 0;
+    tier   = TIER_OFF;
+    fmt    = FMT_FP32;
+    line   = 0;
+    lines  = 0;
+    frozen = 0;
+    short  = 0;
     for (int r = 0; r < int'(map_meta[copy][tbl].count); r++) begin
       if (x <= longint'(map_word[copy][tbl][r].last_row)) begin
         tier = map_word[copy][tbl][r].tier;
@@ -267,7 +275,7 @@ module tb_fe;
         lines = lines_of(fmt, dim);
         line  = (longint'(map_word[copy][tbl][r].base) +
                  (x - first) * longint'(map_word[copy][tbl][r].stride)) & ((64'd1 << 42) - 1);
-        int8 = fmt == FMT_INT8;
+        frozen = fmt inside {FMT_INT8, FMT_E4M3, FMT_E5M2};
         short = int'(map_word[copy][tbl][r].stride) < lines;
         if (tier == TIER_OFF && (line % 64) + lines > 64) return 2;
         if (tier == TIER_ON && line + lines > TIER_LINES) return 2;
@@ -310,7 +318,7 @@ module tb_fe;
   endtask
 
   // a forward job over off-chip tables 200 and 201, two indices a bag
-  task automatic add_forward(int tag, int batch);
+  task automatic add_forward(int tag, int batch, bit copy);
     job_t   j;
     longint tlist;
     tlist = alloc(64 * 2, 64);
@@ -327,6 +335,7 @@ module tb_fe;
     j.desc = '0;
     j.desc.tag = JOB_TAG_W'(tag);
     j.desc.kind = JOB_FWD;
+    j.desc.copy = copy;
     j.desc.batch = BATCH_W'(batch);
     j.desc.tables = NUM_T_W'(2);
     j.desc.tlist_addr = ADDR_W'(tlist);
@@ -370,7 +379,7 @@ module tb_fe;
       fmt_e   fmt;
       longint line;
       int     lines;
-      bit     int8;
+      bit     frozen;
       bit     short;
       int     where;
       x     = longint'(rd32(rows + 4 * u));
@@ -379,7 +388,7 @@ module tb_fe;
       o1    = longint'(rd32(offs + 4 * (u + 1)));
       o_err = bad(offs + 4 * u) || bad(offs + 4 * (u + 1));
       cause = '0;
-      where = locate(jd.copy, tbl, x, tier, fmt, line, lines, int8, short);
+      where = locate(jd.copy, tbl, x, tier, fmt, line, lines, frozen, short);
       if (!o_err && o1 == o0) begin
         cover_passed++;
         prev_row = x;
@@ -392,12 +401,14 @@ module tb_fe;
         cause.bag_bad      = o1 < o0 || o1 - o0 > MAXREFS;
         cause.row_order    = u > 0 && !prev_err && x <= prev_row;
         cause.row_addr     = where != 0;
-        cause.target_fmt   = where != 1 && int8;
+        cause.target_fmt   = where != 1 && frozen;
         cause.stride_short = where != 1 && short;
       end
       prev_row = x;
       prev_err = r_err;
       for (int b = 0; b < ERR_W; b++) if (cause[b]) cover_cause[b]++;
+      if (cause.target_fmt && fmt == FMT_E4M3) cover_fp8_skip[0]++;
+      if (cause.target_fmt && fmt == FMT_E5M2) cover_fp8_skip[1]++;
       if (cause != '0) begin
         exp_skip_log.push_back('{tag: jd.tag, sample : BATCH_W'(u), table_id: TABLE_W'(tbl),
                                cause: cause});
@@ -438,6 +449,7 @@ module tb_fe;
         r.meta.tpos = TABLE_W'(pos);
         r.meta.bag = BAG_SLOT_W'(bag);
         r.meta.fmt = fmt;
+        r.meta.exp_offset = map_meta[jd.copy][tbl].exp_offset;
         r.meta.dim = DIM_W'(dim);
         r.meta.weight = FP32_ONE;
         r.line = LINE_ADDR_W'(line);
@@ -687,10 +699,66 @@ module tb_fe;
     exp_upd.push_back('{job: jn, rec: job_upd(UPD_END, jd)});
   endtask
 
-  // tables 0 to 7 for backward jobs: ranges on both tiers and every target fault;
-  // tables 200 and 201 off-chip for forward jobs
+  // Targets in the E4M3 and E5M2 ranges of tables 1 and 2 (rows 220 to 229), between a
+  // trainable row and a row whose stride is too short, every row with references.
+  task automatic add_fp8_targets(int tag, bit copy);
+    int        targets[5] = '{218, 220, 224, 229, 231};
+    int        tables [2] = '{1, 2};
+    job_t      j;
+    job_desc_t jd;
+    longint    tlist;
+    int        jn;
+    tlist = alloc(64 * 2, 64);
+    jd = '0;
+    jd.tag = JOB_TAG_W'(tag);
+    jd.kind = JOB_BWD;
+    jd.copy = copy;
+    jd.optim = OPT_ADAGRAD;
+    jd.gfmt = GFMT_FP32;
+    jd.lr = $urandom;
+    jd.eps = $urandom;
+    jd.tables = NUM_T_W'(2);
+    jd.tlist_addr = ADDR_W'(tlist);
+    j = '{default: '0};
+    j.desc = jd;
+    j.bwd = 1'b1;
+    jobs.push_back(j);
+    jn = jobs.size() - 1;
+    exp_upd.push_back('{job: jn, rec: job_upd(UPD_JOB, jd)});
+    for (int p = 0; p < 2; p++) begin
+      longint offs;
+      longint refs;
+      longint rows;
+      longint grad;
+      longint state;
+      int     pitch;
+      pitch = 1;
+      while (pitch < (4 * int'(map_meta[copy][tables[p]].dim) + 63) / 64) pitch = pitch * 2;
+      offs  = alloc(4 * 6, 4);
+      rows  = alloc(4 * 5, 4);
+      refs  = alloc(4 * 10, 4);
+      grad  = alloc(64 * pitch * 32, 64 * pitch);
+      state = alloc(4 * 300, 4);
+      for (int u = 0; u < 5; u++) begin
+        wr32(offs + 4 * u, 32'(2 * u));
+        wr32(rows + 4 * u, 32'(targets[u]));
+        wr32(refs + 4 * (2 * u), 32'($urandom_range(0, 31)));
+        wr32(refs + 4 * (2 * u + 1), 32'($urandom_range(0, 31)));
+      end
+      wr32(offs + 4 * 5, 32'(10));
+      write_bdesc(tlist + 64 * p, tables[p], 0, 5, offs, refs, 0, rows, grad, 32, pitch, state);
+      expect_table(jn, jd, p, tables[p], 0, 5, offs, refs, 0, rows, grad, 32, pitch, state);
+    end
+    exp_upd.push_back('{job: jn, rec: job_upd(UPD_END, jd)});
+  endtask
+
+  // tables 0 to 7 for backward jobs: ranges on both tiers and every target fault, the
+  // untrainable range in INT8, E4M3 or E5M2; tables 200 and 201 off-chip for forward jobs,
+  // 201 in E4M3; exponent offsets apart in every table and copy
   task automatic make_map();
     int dims[8] = '{128, 64, 256, 16, 100, 32, 128, 8};
+    int offsets[10] = '{-16, 15, 0, -1, 7, -9, 3, 12, -5, 9};
+    fmt_e frozen[3] = '{FMT_INT8, FMT_E4M3, FMT_E5M2};
     fmt_e fmts[8] = '{
         FMT_BF16,
         FMT_FP32,
@@ -711,18 +779,20 @@ module tb_fe;
         lines = lines_of(fmts[t], dims[t]);
         map_meta[c][t].dim = DIM_W'(dims[t]);
         map_meta[c][t].count = RANGE_CNT_W'(7);
+        map_meta[c][t].exp_offset = EXP_OFFSET_W'(offsets[c == 0 ? t : 9 - t]);
         set_range(c, t, 0, 99 + c, TIER_ON, fmts[t], lines, 0);
         set_range(c, t, 1, 219, TIER_OFF, fmts[t], 16, 64'h40_0000 + 64 * t);
-        set_range(c, t, 2, 229, TIER_OFF, FMT_INT8, 16, 64'h50_0000);
+        set_range(c, t, 2, 229, TIER_OFF, frozen[t % 3], 16, 64'h50_0000);
         set_range(c, t, 3, 239, TIER_OFF, fmts[t], lines > 1 ? lines - 1 : 0, 64'h60_0000);
         set_range(c, t, 4, 249, TIER_OFF, fmts[t], lines, 64'h70_0000 + 63 - lines / 2);
         set_range(c, t, 5, 269, TIER_ON, fmts[t], lines, TIER_LINES - 10 * lines - 2);
         set_range(c, t, 6, 299, TIER_OFF, fmts[t], 64, 64'hF_FFFF_FFC0);
       end
       for (int t = 200; t < 202; t++) begin
-        map_meta[c][t].dim   = DIM_W'(128);
-        map_meta[c][t].count = RANGE_CNT_W'(1);
-        set_range(c, t, 0, 99, TIER_OFF, FMT_BF16, 4, 64'h80_0000);
+        map_meta[c][t].dim        = DIM_W'(128);
+        map_meta[c][t].count      = RANGE_CNT_W'(1);
+        map_meta[c][t].exp_offset = EXP_OFFSET_W'(offsets[8 + (t + c) % 2]);
+        set_range(c, t, 0, 99, TIER_OFF, t == 201 ? FMT_E4M3 : FMT_BF16, 4, 64'h80_0000);
       end
     end
   endtask
@@ -896,6 +966,32 @@ module tb_fe;
       else if (!bwd_before_done(fwd_row_job))
         fail($sformatf(
              "forward row of job %0d before an earlier backward job completed", fwd_row_job));
+      else begin
+        int        copy;
+        int        tbl;
+        map_meta_t meta;
+        fmt_e      fmt;
+        copy = int'(jobs[fwd_row_job].desc.copy);
+        tbl  = 200 + int'(got.meta.tpos);
+        meta = map_meta[copy][tbl];
+        fmt  = map_word[copy][tbl][0].fmt;
+        if (got.meta.fmt != fmt || got.meta.dim != meta.dim ||
+            got.meta.exp_offset != meta.exp_offset ||
+            int'(got.lines) != lines_of(fmt, int'(meta.dim)))
+          fail($sformatf(
+               "forward row of table %0d: fmt %0d dim %0d offset %0d lines %0d, expected fmt %0d dim %0d offset %0d lines %0d",
+               tbl,
+               got.meta.fmt,
+               got.meta.dim,
+               offset_of(got.meta.exp_offset),
+               got.lines,
+               fmt,
+               meta.dim,
+               offset_of(meta.exp_offset),
+               lines_of(fmt, int'(meta.dim))
+               ));
+        if (fmt == FMT_E4M3) cover_fwd_fp8++;
+      end
       fwd_row_count++;
       return;
     end
@@ -913,13 +1009,14 @@ module tb_fe;
       fail($sformatf("backward row of job %0d before every earlier job completed", q[0].job));
     if (got !== q[0].row)
       fail($sformatf(
-           "%s row: kind %0d bag %0d ord %0d last %0d fmt %0d dim %0d w %0d/%h line %h lines %0d tpos %0d, expected kind %0d bag %0d ord %0d last %0d fmt %0d dim %0d w %0d/%h line %h lines %0d tpos %0d",
+           "%s row: kind %0d bag %0d ord %0d last %0d fmt %0d offset %0d dim %0d w %0d/%h line %h lines %0d tpos %0d, expected kind %0d bag %0d ord %0d last %0d fmt %0d offset %0d dim %0d w %0d/%h line %h lines %0d tpos %0d",
            tier,
            got.meta.kind,
            got.meta.bag,
            got.meta.ord,
            got.meta.last,
            got.meta.fmt,
+           offset_of(got.meta.exp_offset),
            got.meta.dim,
            got.meta.weighted,
            got.meta.weight,
@@ -931,6 +1028,7 @@ module tb_fe;
            q[0].row.meta.ord,
            q[0].row.meta.last,
            q[0].row.meta.fmt,
+           offset_of(q[0].row.meta.exp_offset),
            q[0].row.meta.dim,
            q[0].row.meta.weighted,
            q[0].row.meta.weight,
@@ -1149,16 +1247,18 @@ module tb_fe;
       tlist_a = '{0, 1, 2};
       tlist_b = '{3, 4, 5, 6, 7, 0};
       tlist_c = '{1, 7};
-      add_forward(tags++, 3);
+      add_forward(tags++, 3, 1'b0);
       add_backward(tags++, OPT_SGD, GFMT_FP32, tlist_a, 24, 6, 0, 0);
-      add_forward(tags++, 2);
+      add_forward(tags++, 2, 1'b1);
+      add_fp8_targets(tags++, 1'b0);
       add_backward(tags++, OPT_ADAGRAD, GFMT_BF16, tlist_b, 40, 9, 6, 0);
       add_backward(tags++, OPT_ADAGRAD, GFMT_FP32, tlist_c, 30, 4, 3, 0);
       add_backward(tags++, OPT_SGD, GFMT_FP32, tlist_c, 4, 4, 0, 1);
-      add_forward(tags++, 1);
+      add_forward(tags++, 1, 1'b1);
       add_backward(tags++, OPT_SGD, GFMT_BF16, tlist_a, 4, 4, 0, 2);
       add_backward(tags++, OPT_SGD, GFMT_FP32, tlist_b, 60, 3, 2, 0);
-      add_forward(tags++, 4);
+      add_forward(tags++, 4, 1'b0);
+      add_fp8_targets(tags++, 1'b1);
       add_long_walk(tags++);
     end
     foreach (jobs[k]) ring.push_back(jobs[k].desc);
@@ -1179,10 +1279,14 @@ module tb_fe;
     if (exp_job_log.size() != 0) fail($sformatf("%0d job entries missing", exp_job_log.size()));
     if (skips_seen != skips_expected) fail("skip pulses");
     if (!idle) fail("front end not idle at the end");
+    if (!perf && (cover_fp8_skip[0] == 0 || cover_fp8_skip[1] == 0 || cover_fwd_fp8 == 0))
+      fail("FP8 targets or forward FP8 rows not reached");
     $display("fe cover: passed over %0d, targets on %0d off %0d, with factors %0d, chunked %0d",
              cover_passed, cover_on, cover_off, cover_factors, cover_chunked);
+    $display("fe cover: FP8 targets skipped E4M3 %0d E5M2 %0d, forward E4M3 rows %0d",
+             cover_fp8_skip[0], cover_fp8_skip[1], cover_fwd_fp8);
     $display(
-        "fe cover: skips csr %0d bag_bad %0d order %0d addr %0d int8 %0d stride %0d; bags csr %0d ref_bad %0d",
+        "fe cover: skips csr %0d bag_bad %0d order %0d addr %0d format %0d stride %0d; bags csr %0d ref_bad %0d",
         cover_cause[4], cover_cause[3], cover_cause[9], cover_cause[2], cover_cause[10],
         cover_cause[11], cover_bag_err[4], cover_bag_err[8]);
     if (perf) begin
