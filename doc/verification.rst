@@ -1560,6 +1560,14 @@ more than once can land on the wrong copy when lines move. A check of every
 row's surrounding lines against the release 1.0 RTL found no other such
 row.
 
+The split of ``msm_frontend`` and the FP8 fields moved eight front-end rows
+again, each with its fault. ``m02`` and ``m07`` now stand in
+``msm_fe_pl_select``, where the requester select drives the lookup ports
+directly, so ``m02`` puts ``i_cls_valid`` on the check arm and ``m07`` turns
+``o_pl_req_valid && i_pl_req_ready`` into ``||``. ``m75``'s text took the
+realigned spacing of the log select. ``m09``, ``m19``, ``m70``, ``m77`` and
+``m79`` keep their text at new line numbers.
+
 Equivalent rows
 ---------------
 
@@ -1723,7 +1731,7 @@ line number names the record ready's copy.
      - killed
      - ``optim-test``
    * - ``m70``
-     - ``msm_fe_bwd_disp.sv:409``
+     - ``msm_fe_bwd_disp.sv:410``
      - control
      - the off-chip queue count keeps its pop (``- 1'b1`` dropped)
      - killed
@@ -1753,7 +1761,7 @@ line number names the record ready's copy.
      - killed
      - ``backward_formats``
    * - ``m75``
-     - ``msm_frontend.sv:864``
+     - ``msm_frontend.sv:632``
      - datapath
      - the log select's arms swapped
      - killed
@@ -1765,7 +1773,7 @@ line number names the record ready's copy.
      - killed
      - ``fpu-opt-test``
    * - ``m77``
-     - ``msm_fe_pkg.sv:111``
+     - ``msm_fe_pkg.sv:112``
      - datapath
      - ``diff[JOB_CNT_W-1]`` to ``diff[JOB_CNT_W-2]`` in ``count_reached``
      - equivalent
@@ -1777,7 +1785,7 @@ line number names the record ready's copy.
      - killed
      - ``optim-test``
    * - ``m79``
-     - ``msm_fe_bwd_walk.sv:298``
+     - ``msm_fe_bwd_walk.sv:299``
      - datapath
      - the offsets pair index's reset value ``1'b0`` to ``1'b1``
      - killed

@@ -18,4 +18,7 @@ rtl/msm_fe_bwd_tables.sv
 rtl/msm_fe_bwd_walk.sv
 rtl/msm_fe_bwd_disp.sv
 rtl/msm_fe_bwd.sv
+rtl/msm_fe_streams.sv
+rtl/msm_fe_fwd.sv
+rtl/msm_fe_pl_select.sv
 rtl/msm_frontend.sv
