@@ -184,7 +184,8 @@ line, line count and format in a seven-stage pipeline (``msm_row_locate``):
 the compares, the range select, the offset within the range, the 32 by 16
 multiply and the base add reduced to carry-save form, the low half of the
 line address, its high half and the address checks. It tags each row with its bag
-slot, its ordinal on its tier and a last-on-tier flag. To know the flag, the
+slot, its ordinal on its tier, a last-on-tier flag and the table's
+``exp_offset`` from the map meta, which the reducer applies to FP8 rows only. To know the flag, the
 most recent row of each tier is held back one step. At most one row per tier
 leaves per cycle, each tier in index order. Bag boundaries cost no cycle and
 a zero-length bag costs one. After the bag's last index the close record goes
@@ -195,6 +196,18 @@ Bag slots are a ring of 64. The front end holds a credit count of free slots
 ``o_slot_free`` pulse of the merger. A bag is admitted at its placement
 lookup, so bags whose indices are still being read hold no slot. The slot number is the bag's sequence
 number modulo 64.
+
+``msm_frontend`` holds the job intake (``msm_fe_job``), the reset gate of
+its ports and the job's log entry, and is split into four parts along the
+paths above. ``msm_fe_streams`` contains the host manager (``msm_fe_fetch``),
+the index and weight fetches (``msm_fe_elem``) and the steering of the
+offsets, indices and weights streams between the forward and backward walks.
+``msm_fe_fwd`` is the forward bag path: offsets fetch (``msm_fe_offs``), bag
+walk (``msm_fe_bag``), classification (``msm_fe_classify``) and dispatch
+(``msm_fe_dispatch``). ``msm_fe_pl_select`` shares the placement lookup port
+between the table checks, the backward walk and the classification, in that
+order of priority, and returns each answer to the requester it belongs to.
+``msm_fe_bwd`` is the backward path (see Training backward path).
 
 Lookahead scheduler (``msm_sched``)
 -----------------------------------
@@ -435,10 +448,13 @@ go to a table RAM of their own (``msm_fe_bwd_tables``). The walk
 the unique-row array on host ID 4 and the offsets on the offsets stream, one
 element per cycle from each. Each unique row passes the row checks beside a
 placement lookup of its table's map word, which gives the target's tier, line,
-line count and format. A row that fails a check is logged at once and counted
-as skipped. A row that passes becomes a bag. The dispatcher
+line count and format. A target in an INT8, E4M3 or E5M2 range cannot be
+trained and fails the ``target_fmt`` check. A row that fails a check is
+logged at once and counted as skipped. A row that passes becomes a bag. The dispatcher
 (``msm_fe_bwd_disp``) pushes the bag's update record to the optimizer, takes a
 bag slot, and sends the target, the state line and the gradient rows. The
+target carries its table's ``exp_offset`` as a forward row does, and the state
+and gradient rows carry 0. The
 references and factors of a bag are fetched on the indices and weights
 streams in chunks of up to 1,024 (``msm_fe_chunk``). The walk runs up to 128
 records ahead of dispatch, and while a stream is behind, the reference runs

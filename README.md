@@ -330,8 +330,7 @@ be.
   and the ports take the mean insertion delay, so about 55,000 hold buffers
   went onto the optimizer's inputs. Timing the ports at the registers' own
   mean would avoid them, but changes the method of every unit.
-- `msm_frontend` (928 lines, most of them wiring and declarations) and
-  `msm_onchip` (826 lines with its assertions) are past the size at which a
+- `msm_onchip` (826 lines with its assertions) is past the size at which a
   module is usually split. The carry-save compressor tree (the loop of 3:2
   compressors over the partial-product rows, and the constant function
   `tree_levels` that counts its levels) is written out three times, in
