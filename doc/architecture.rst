@@ -362,7 +362,15 @@ form, and the second does the carry-propagate add, normalization and
 rounding, so the two stages have similar depth. Each
 input beat carries two lines, so BF16 and FP16 rows fill 64 lanes a cycle and
 FP32 rows 32. INT8 rows are staged until their last line, which holds the
-scale and bias, has arrived. Because the four partials of a bag are updated
+scale and bias, has arrived. An E4M3 or E5M2 element is a byte, so one line
+fills the 64 lanes. The unpack register takes an FP8 beat whole, sends its
+first line to the lanes, and in the next cycle moves the second line down and
+sends it while the input waits, unless the row ends in the first line. An FP8
+row therefore takes ``ceil(D/64)`` lane cycles (two for a 128-element row).
+The unpack adds the table's exponent offset to the element's exponent and
+normalizes a subnormal encoding with a three-bit leading-zero count. No
+multiply or rounding is needed, and the INT8 product keeps the last select
+of the unpack stage to itself. Because the four partials of a bag are updated
 in rotation and an add takes three cycles, consecutive rows of a bag never
 wait on each other's result. When the bag's last row on the path is done,
 the partials are combined as ``(p0 + p1) + (p2 + p3)`` and sent to the

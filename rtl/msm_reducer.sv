@@ -54,9 +54,12 @@ module msm_reducer
   logic                  accept;
   logic                  accept_row;
   logic                  is_quant;
+  logic                  is_fp8;
   logic                  is_staged;
   logic                  unpack_hold;
+  logic                  input_hold;
   logic                  replay_r;
+  logic                  split_r;
   logic                  done_valid;
   logic                  done_bank;
   logic                  release_bank;
@@ -66,10 +69,12 @@ module msm_reducer
   assign is_staged  = in_beat.meta.kind == ROW_TARGET || in_beat.meta.kind == ROW_STATE;
   assign new_bag    = !is_staged && in_beat.meta.ord == '0 && in_beat.beat == '0;
   assign beat_bank  = new_bag ? !acc_bank_r : acc_bank_r;
-  assign in_ready   = !replay_r && !unpack_hold && (!new_bag || !bank_busy_r[!acc_bank_r]);
+  assign input_hold = replay_r || split_r || unpack_hold;
+  assign in_ready   = !input_hold && (!new_bag || !bank_busy_r[!acc_bank_r]);
   assign accept     = in_valid && in_ready;
   assign accept_row = accept && !is_staged;
   assign is_quant   = in_beat.meta.fmt == FMT_INT8 && !is_staged;
+  assign is_fp8     = in_beat.meta.fmt == FMT_E4M3 || in_beat.meta.fmt == FMT_E5M2;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -137,11 +142,12 @@ module msm_reducer
   assign replay_line  = quant_data_r[replay_group_r[GROUP_W-1]][replay_group_r[0]*LINE_W+:LINE_W];
 
   msm_fp_unpack u_bias_unpack (
-      .i_fmt  (FMT_FP16),
-      .i_bits ({16'd0, quant_word[31:16]}),
-      .i_quant('0),
-      .i_scale('0),
-      .o_value(quant_bias)
+      .i_fmt       (FMT_FP16),
+      .i_bits      ({16'd0, quant_word[31:16]}),
+      .i_byte      ('0),
+      .i_scale     ('0),
+      .i_exp_offset('0),
+      .o_value     (quant_bias)
   );
 
   always_ff @(posedge i_clk) begin
@@ -170,37 +176,74 @@ module msm_reducer
     end
   end
 
+  // An FP8 beat holds two 64-element groups. The second line stays in the
+  // unpack register and moves down to the lanes in the next cycle, while the
+  // input waits.
+  logic               split_last_r;
+  logic [GROUP_W-1:0] split_final;
+  logic               split;
+
+  assign split_final = GROUP_W'((in_beat.meta.dim - 1'b1) >> 6);
+  assign split       = is_fp8 && {in_beat.beat[0], 1'b1} <= split_final;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      split_r <= 1'b0;
+    end else begin
+      split_r <= accept && split;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      split_last_r <= in_beat.meta.last && in_beat.beat_last;
+    end
+  end
+
   // unpack stage
-  logic                        unpack_load;
-  logic                        unpack_valid_r;
-  fmt_e                        unpack_fmt_r;
-  logic      [      DIM_W-1:0] unpack_dim_r;
-  logic      [    GROUP_W-1:0] unpack_group_r;
-  logic                        unpack_half_r;
-  logic      [            1:0] unpack_part_r;
-  logic                        unpack_first_r;
-  logic                        unpack_bank_r;
-  logic                        unpack_last_r;
-  logic      [           31:0] unpack_weight_r;
-  logic      [           15:0] unpack_scale_r;
-  logic      [           31:0] unpack_bias_r;
-  logic      [    RBEAT_W-1:0] unpack_data_r;
-  logic                        unpack_staged_r;
-  logic                        unpack_state_r;
-  logic      [ BAG_SLOT_W-1:0] unpack_bag_r;
-  logic      [RBEAT_IDX_W-1:0] unpack_beat_r;
-  logic                        unpack_beat_last_r;
-  logic                        unpack_poison_r;
-  logic                        staged_poison_r;
-  logic                        staged_poison;
+  logic                         unpack_load;
+  logic                         unpack_valid_r;
+  fmt_e                         unpack_fmt_r;
+  logic      [       DIM_W-1:0] unpack_dim_r;
+  logic      [EXP_OFFSET_W-1:0] unpack_offset_r;
+  logic      [     GROUP_W-1:0] unpack_group_r;
+  logic                         unpack_half_r;
+  logic      [             1:0] unpack_part_r;
+  logic                         unpack_first_r;
+  logic                         unpack_bank_r;
+  logic                         unpack_last_r;
+  logic      [            31:0] unpack_weight_r;
+  logic      [            15:0] unpack_scale_r;
+  logic      [            31:0] unpack_bias_r;
+  logic      [     RBEAT_W-1:0] unpack_data_r;
+  logic                         unpack_staged_r;
+  logic                         unpack_state_r;
+  logic      [  BAG_SLOT_W-1:0] unpack_bag_r;
+  logic      [ RBEAT_IDX_W-1:0] unpack_beat_r;
+  logic                         unpack_beat_last_r;
+  logic                         unpack_poison_r;
+  logic                         staged_poison_r;
+  logic                         staged_poison;
+  logic      [     GROUP_W-1:0] beat_group;
   // the bag number and last flag reach the bank record and sideband directly
   /* verilator lint_off UNUSEDSIGNAL */
-  row_meta_t                   load_meta;
+  row_meta_t                    load_meta;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign unpack_load   = replay_r || (accept && !is_quant);
   assign load_meta     = replay_r ? replay_meta_r : in_beat.meta;
   assign staged_poison = (in_beat.beat != '0 && staged_poison_r) || in_beat.err != '0;
+
+  // beat b is group b, half b of FP32 group b / 2, or groups 2b and 2b + 1 of FP8
+  always_comb begin
+    if (in_beat.meta.fmt == FMT_FP32) begin
+      beat_group = in_beat.beat[2:1];
+    end else if (is_fp8) begin
+      beat_group = {in_beat.beat[0], 1'b0};
+    end else begin
+      beat_group = in_beat.beat[1:0];
+    end
+  end
 
   // a staged beat waits here while the staging refuses it
   always_ff @(posedge i_clk) begin
@@ -208,7 +251,7 @@ module msm_reducer
       unpack_valid_r  <= 1'b0;
       staged_poison_r <= 1'b0;
     end else begin
-      unpack_valid_r <= unpack_load || unpack_hold;
+      unpack_valid_r <= unpack_load || split_r || unpack_hold;
       if (accept && is_staged) begin
         staged_poison_r <= staged_poison;
       end
@@ -219,6 +262,7 @@ module msm_reducer
     if (unpack_load) begin
       unpack_fmt_r       <= load_meta.fmt;
       unpack_dim_r       <= load_meta.dim;
+      unpack_offset_r    <= load_meta.exp_offset;
       unpack_part_r      <= load_meta.ord[1:0];
       unpack_first_r     <= load_meta.ord < ORD_W'(SLOTS);
       unpack_weight_r    <= load_meta.weighted ? load_meta.weight : FP32_ONE;
@@ -238,13 +282,17 @@ module msm_reducer
         unpack_data_r   <= RBEAT_W'(replay_line);
       end else begin
         unpack_staged_r <= is_staged;
-        unpack_group_r  <= in_beat.meta.fmt == FMT_FP32 ? in_beat.beat[2:1] : in_beat.beat[1:0];
+        unpack_group_r  <= beat_group;
         unpack_half_r   <= in_beat.beat[0];
         unpack_bank_r   <= beat_bank;
-        unpack_last_r   <= in_beat.meta.last && in_beat.beat_last;
+        unpack_last_r   <= in_beat.meta.last && in_beat.beat_last && !split;
         unpack_bias_r   <= {1'b1, 31'd0};
         unpack_data_r   <= in_beat.data;
       end
+    end else if (split_r) begin
+      unpack_group_r            <= {unpack_group_r[GROUP_W-1:1], 1'b1};
+      unpack_last_r             <= split_last_r;
+      unpack_data_r[LINE_W-1:0] <= unpack_data_r[RBEAT_W-1:LINE_W];
     end
   end
 
@@ -266,8 +314,8 @@ module msm_reducer
     logic [31:0] bits;
     logic [31:0] value;
 
-    // INT8 elements take their own input, so the format select stays off
-    // the dequantize path
+    // INT8 and FP8 elements take their own byte, so the format select stays
+    // off the dequantize path
     assign bits = unpack_fmt_r == FMT_FP32 ? unpack_data_r[(lane%32)*32+:32]
         : {16'd0, unpack_data_r[lane*16+:16]};
 
@@ -278,11 +326,12 @@ module msm_reducer
     ) && (unpack_fmt_r != FMT_FP32 || unpack_half_r == 1'(lane / 32));
 
     msm_fp_unpack u_unpack (
-        .i_fmt  (unpack_fmt_r),
-        .i_bits (bits),
-        .i_quant(unpack_data_r[lane*8+:8]),
-        .i_scale(unpack_scale_r),
-        .o_value(value)
+        .i_fmt       (unpack_fmt_r),
+        .i_bits      (bits),
+        .i_byte      (unpack_data_r[lane*8+:8]),
+        .i_scale     (unpack_scale_r),
+        .i_exp_offset(unpack_offset_r),
+        .o_value     (value)
     );
 
     assign lane_value[lane*32+:32] = value;
@@ -502,8 +551,8 @@ module msm_reducer
 
   assign staged_busy = (unpack_valid_r && unpack_staged_r) || tb_valid_r;
   assign o_busy = bank_busy_r != '0 || staged_busy;
-  assign o_idle      = !in_valid && !replay_r && bank_busy_r == '0 && !staged_busy && accum_idle
-      && combine_idle;
+  assign o_idle      = !in_valid && !replay_r && !split_r && bank_busy_r == '0 && !staged_busy
+      && accum_idle && combine_idle;
 
 `ifndef SYNTHESIS
   logic [      ORD_W-1:0] expect_ord_r;
@@ -576,6 +625,66 @@ module msm_reducer
     done_valid |-> bank_busy_r[done_bank] && !bank_done_r[done_bank]);
   a_release_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) release_bank |-> bank_done_r[cmb_bank]);
+  a_fp8_not_staged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && is_staged |-> !is_fp8);
+  a_split_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    split_r |-> !replay_r && !unpack_hold && !accept && unpack_fmt_r inside {FMT_E4M3, FMT_E5M2});
+
+  // FP8 encoding classes entering the lanes
+  logic             lanes_e4m3;
+  logic             lanes_e5m2;
+  logic [LANES-1:0] fp8_zero;
+  logic [LANES-1:0] e4m3_subnormal;
+  logic [LANES-1:0] e4m3_normal;
+  logic [LANES-1:0] e4m3_largest;
+  logic [LANES-1:0] e4m3_nan;
+  logic [LANES-1:0] e5m2_subnormal;
+  logic [LANES-1:0] e5m2_normal;
+  logic [LANES-1:0] e5m2_largest;
+  logic [LANES-1:0] e5m2_nan;
+  logic [LANES-1:0] e5m2_infinite;
+
+  assign lanes_e4m3 = unpack_valid_r && !unpack_staged_r && unpack_fmt_r == FMT_E4M3;
+  assign lanes_e5m2 = unpack_valid_r && !unpack_staged_r && unpack_fmt_r == FMT_E5M2;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_fp8_class
+    logic [6:0] code;
+    assign code = lane_valid[lane] ? unpack_data_r[lane*8+:7] : 7'h00;
+    assign fp8_zero[lane] = lane_valid[lane] && code == '0;
+    assign e4m3_subnormal[lane] = code[6:3] == '0 && code[2:0] != '0;
+    assign e4m3_normal[lane] = code[6:3] != '0 && code != 7'h7F;
+    assign e4m3_largest[lane] = code == 7'h7E;
+    assign e4m3_nan[lane] = code == 7'h7F;
+    assign e5m2_subnormal[lane] = code[6:2] == '0 && code[1:0] != '0;
+    assign e5m2_normal[lane] = code[6:2] != '0 && code[6:2] != 5'h1F;
+    assign e5m2_largest[lane] = code == 7'h7B;
+    assign e5m2_nan[lane] = code[6:2] == 5'h1F && code[1:0] != '0;
+    assign e5m2_infinite[lane] = code == 7'h7C;
+  end
+
+  c_e4m3_zero :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) lanes_e4m3 && fp8_zero != '0);
+  c_e4m3_subnormal :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) lanes_e4m3 && e4m3_subnormal != '0);
+  c_e4m3_normal :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) lanes_e4m3 && e4m3_normal != '0);
+  c_e4m3_largest :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) lanes_e4m3 && e4m3_largest != '0);
+  c_e4m3_nan :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) lanes_e4m3 && e4m3_nan != '0);
+  c_e5m2_zero :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) lanes_e5m2 && fp8_zero != '0);
+  c_e5m2_subnormal :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) lanes_e5m2 && e5m2_subnormal != '0);
+  c_e5m2_normal :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) lanes_e5m2 && e5m2_normal != '0);
+  c_e5m2_largest :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) lanes_e5m2 && e5m2_largest != '0);
+  c_e5m2_nan :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) lanes_e5m2 && e5m2_nan != '0);
+  c_e5m2_infinite :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) lanes_e5m2 && e5m2_infinite != '0);
 `endif
 
 endmodule
