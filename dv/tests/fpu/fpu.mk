@@ -68,3 +68,25 @@ $(FPU_OPT_BIN): $(FPU_OPT_RTL) $(FPU_DIR)/opt_tb.cpp
 fpu-opt-test: $(FPU_OPT_VECTORS) $(FPU_OPT_BIN)
 	$(FPU_OPT_BIN) $(FPU_OPT_ARGS) +verilator+rand+reset+2 +verilator+seed+$(FPU_SEED)
 	$(FPU_OPT_BIN) $(FPU_OPT_ARGS) --stall --seed $(FPU_SEED) +verilator+rand+reset+2 +verilator+seed+$(FPU_SEED)
+
+# every E4M3 and E5M2 byte at every exponent offset through one unpack lane,
+# against the values of ml_dtypes
+FP8_TABLE    := $(FPU_BUILD)/fp8_table.txt
+FP8_LANE_BIN := $(FPU_BUILD)/unpack_obj/Vunpack_tb
+FP8_LANE_RTL := rtl/msm_pkg.sv rtl/common/msm_lead_zeros.sv rtl/msm_fp_unpack.sv $(FPU_DIR)/unpack_tb.sv
+
+.PHONY: fp8-unpack-test
+
+$(FP8_TABLE): dv/py/fp8_table.py
+	@mkdir -p $(FPU_BUILD)
+	$(PYTHON) dv/py/fp8_table.py -o $@
+
+$(FP8_LANE_BIN): $(FP8_LANE_RTL)
+	@mkdir -p $(FPU_BUILD)
+	verilator --binary -j $(DV_JOBS) --assert --x-assign unique --x-initial unique -Wno-fatal \
+	  --top-module unpack_tb -Mdir $(FPU_BUILD)/unpack_obj \
+	  $(FP8_LANE_RTL) >$(FPU_BUILD)/unpack_build.log 2>&1 \
+	  || { tail -40 $(FPU_BUILD)/unpack_build.log; exit 1; }
+
+fp8-unpack-test: $(FP8_TABLE) $(FP8_LANE_BIN)
+	$(FP8_LANE_BIN) +table=$(FP8_TABLE)

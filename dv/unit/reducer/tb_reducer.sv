@@ -6,6 +6,12 @@ module tb_reducer;
   localparam int STALL_CHECK = 200;
   localparam int BURST_ROWS = 16;
   localparam int BEAT_BYTES = RBEAT_W / 8;
+  localparam int FP8_OFFSETS = 32;
+  localparam int FP8_CODES = 256;
+  localparam int FP8_ENTRIES = 2 * FP8_OFFSETS * FP8_CODES;
+  localparam int FP8_BURST_ROWS = 6;
+  localparam int FP8_LENGTHS = 9;
+  localparam int FP8_LENGTH[FP8_LENGTHS] = '{1, 63, 64, 65, 127, 128, 129, 255, 256};
 
   typedef logic [7:0] bytes_t[];
 
@@ -138,6 +144,31 @@ module tb_reducer;
     return f32_round(bits[15] ? -value : value);
   endfunction
 
+  // FP32 value of every FP8 byte at every offset, from the table of ml_dtypes
+  logic [31:0] fp8_table[FP8_ENTRIES];
+
+  function automatic logic [31:0] fp8_to_f32(fmt_e fmt, logic [EXP_OFFSET_W-1:0] offset,
+                                             logic [7:0] code);
+    int format;
+    format = fmt == FMT_E5M2 ? 1 : 0;
+    return fp8_table[(format*FP8_OFFSETS+$signed(offset)+FP8_OFFSETS/2)*FP8_CODES+int'(code)];
+  endfunction
+
+  // mostly finite FP8 bytes, with every code, NaN and infinity among them
+  function automatic logic [7:0] random_fp8(fmt_e fmt);
+    logic [7:0] code;
+    code = 8'($urandom);
+    if ($urandom_range(0, 9) != 0) begin
+      if (fmt == FMT_E4M3 && code[6:0] == 7'h7F) code[0] = 1'b0;
+      if (fmt == FMT_E5M2 && code[6:2] == 5'h1F) code[6] = 1'b0;
+    end
+    return code;
+  endfunction
+
+  function automatic logic is_fp8(fmt_e fmt);
+    return fmt == FMT_E4M3 || fmt == FMT_E5M2;
+  endfunction
+
   // random finite operands
   function automatic logic [31:0] random_f32();
     int exponent;
@@ -163,6 +194,7 @@ module tb_reducer;
       FMT_FP32: return {row.bytes[4*e+3], row.bytes[4*e+2], row.bytes[4*e+1], row.bytes[4*e]};
       FMT_BF16: return {row.bytes[2*e+1], row.bytes[2*e], 16'd0};
       FMT_FP16: return half_to_f32({row.bytes[2*e+1], row.bytes[2*e]});
+      FMT_E4M3, FMT_E5M2: return fp8_to_f32(row.meta.fmt, row.meta.exp_offset, row.bytes[e]);
       default: begin
         p      = 4 * ((int'(row.meta.dim) + 3) / 4);
         scale  = f32_value(half_to_f32({row.bytes[p+1], row.bytes[p]}));
@@ -177,18 +209,19 @@ module tb_reducer;
                                     logic last, fmt_e fmt, int dim, logic weighted, int poison_pct);
     row_t row;
     int   lines;
-    row.meta          = '0;
-    row.meta.kind     = kind;
-    row.meta.bag      = bag;
-    row.meta.ord      = ORD_W'(ord);
-    row.meta.last     = last;
-    row.meta.fmt      = fmt;
-    row.meta.dim      = DIM_W'(dim);
-    row.meta.weighted = weighted;
-    row.meta.weight   = weighted ? random_f32() : 32'($urandom);
-    lines             = int'(row_lines(fmt, DIM_W'(dim)));
-    row.beats         = (lines + 1) / 2;
-    row.bytes         = new[row.beats * BEAT_BYTES];
+    row.meta            = '0;
+    row.meta.kind       = kind;
+    row.meta.bag        = bag;
+    row.meta.ord        = ORD_W'(ord);
+    row.meta.last       = last;
+    row.meta.fmt        = fmt;
+    row.meta.dim        = DIM_W'(dim);
+    row.meta.exp_offset = EXP_OFFSET_W'($urandom);
+    row.meta.weighted   = weighted;
+    row.meta.weight     = weighted ? random_f32() : 32'($urandom);
+    lines               = int'(row_lines(fmt, DIM_W'(dim)));
+    row.beats           = (lines + 1) / 2;
+    row.bytes           = new[row.beats * BEAT_BYTES];
     foreach (row.bytes[b]) row.bytes[b] = 8'($urandom);
     for (int e = 0; e < dim; e++) begin
       logic [31:0] value;
@@ -207,6 +240,7 @@ module tb_reducer;
           row.bytes[2*e]   = value[7:0];
           row.bytes[2*e+1] = value[15:8];
         end
+        FMT_E4M3, FMT_E5M2: row.bytes[e] = random_fp8(fmt);
         default: ;
       endcase
     end
@@ -296,6 +330,11 @@ module tb_reducer;
     partial_bags++;
   endtask
 
+  // the row lengths around each FP8 line and beat boundary
+  function automatic int fp8_length();
+    return FP8_LENGTH[$urandom_range(0, FP8_LENGTHS-1)];
+  endfunction
+
   // Backward bags send a target, perhaps a state line, then gradient rows;
   // forward bags send rows of any format. Either may have no rows on this path.
   task automatic build_bag(int index);
@@ -329,10 +368,14 @@ module tb_reducer;
         bag_rows.push_back(make_row(ROW_GRAD, bag, i, i == count - 1, fmt, dim, weighted, 2));
       end
     end else begin
-      fmt   = fmt_e'($urandom_range(0, 3));
-      count = $urandom_range(1, 7);
+      logic [EXP_OFFSET_W-1:0] offset;
+      fmt    = fmt_e'($urandom_range(0, 5));
+      count  = $urandom_range(1, 7);
+      offset = EXP_OFFSET_W'($urandom);
+      if (is_fp8(fmt) && $urandom_range(0, 1) != 0) dim = fp8_length();
       for (int i = 0; i < count; i++) begin
         bag_rows.push_back(make_row(ROW_FWD, bag, i, i == count - 1, fmt, dim, weighted, 2));
+        bag_rows[i].meta.exp_offset = offset;
       end
     end
     foreach (bag_rows[i]) rows.push_back(bag_rows[i]);
@@ -340,12 +383,14 @@ module tb_reducer;
   endtask
 
   // input driver, one beat offered at a time and held until taken
-  int   row_index;
-  int   beat_index;
-  int   offer_pct;
+  int row_index;
+  int beat_index;
+  int offer_pct;
   logic burst_mode;
-  int   burst_start;
-  int   burst_end;
+  int burst_start;
+  int burst_end;
+  int fp8_start[FP8_LENGTHS];
+  int fp8_end[FP8_LENGTHS];
 
   function automatic rbeat_t beat_of(row_t row, int beat);
     rbeat_t item;
@@ -390,6 +435,17 @@ module tb_reducer;
           rb       <= '0;
         end
       end
+    end
+  end
+
+  // FP8 rates are taken where the reducer accepts a beat, behind its input
+  // skid, so a bag that waits for its accumulator bank is not counted
+  always @(posedge clk) begin
+    if (rst_n && burst_mode && dut.accept && is_fp8(
+            dut.in_beat.meta.fmt
+        ) && int'(dut.in_beat.meta.bag) < FP8_LENGTHS) begin
+      if (fp8_start[dut.in_beat.meta.bag] < 0) fp8_start[dut.in_beat.meta.bag] = cycle;
+      fp8_end[dut.in_beat.meta.bag] = cycle;
     end
   end
 
@@ -536,6 +592,15 @@ module tb_reducer;
     int drained;
     seed = 1;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    begin
+      string path;
+      if (!$value$plusargs("fp8_table=%s", path)) $fatal(1, "no +fp8_table= given");
+      foreach (fp8_table[i]) fp8_table[i] = 'x;
+      $readmemh(path, fp8_table);
+      foreach (fp8_table[i]) begin
+        if ($isunknown(fp8_table[i])) $fatal(1, "FP8 table %s ends before entry %0d", path, i);
+      end
+    end
     errors = 0;
     partial_bags = 0;
     offer_pct = 90;
@@ -575,6 +640,46 @@ module tb_reducer;
       if (burst_end - burst_start + 1 != burst_beats) begin
         fail($sformatf("%0d target beats took %0d cycles", burst_beats, burst_end - burst_start + 1
              ));
+      end
+    end
+
+    // FP8 bags of every length class, rows back to back: each line is one
+    // cycle of the lanes, so a beat of two lines is taken every second cycle.
+    begin
+      int lane_cycles[FP8_LENGTHS];
+      foreach (fp8_start[i]) fp8_start[i] = -1;
+      for (int i = 0; i < FP8_LENGTHS; i++) begin
+        row_t                    bag_rows[$];
+        fmt_e                    fmt;
+        logic [EXP_OFFSET_W-1:0] offset;
+        int                      lines;
+        bag_rows.delete();
+        fmt = i % 2 == 0 ? FMT_E4M3 : FMT_E5M2;
+        offset = EXP_OFFSET_W'($urandom);
+        for (int row = 0; row < FP8_BURST_ROWS; row++) begin
+          bag_rows.push_back(
+              make_row(
+              ROW_FWD, BAG_SLOT_W'(i), row, row == FP8_BURST_ROWS - 1, fmt, FP8_LENGTH[i], 1'b1, 0
+              ));
+          bag_rows[row].meta.exp_offset = offset;
+        end
+        foreach (bag_rows[row]) rows.push_back(bag_rows[row]);
+        expect_partial(bag_rows, BAG_SLOT_W'(i), FP8_LENGTH[i]);
+        lines = (FP8_LENGTH[i] + 63) / 64;
+        lane_cycles[i] = FP8_BURST_ROWS * lines - (lines % 2 == 0 ? 1 : 0);
+      end
+      while (pb_expect.size() != 0 && cycle < WATCHDOG) @(posedge clk);
+      repeat (20) @(posedge clk);
+      for (int i = 0; i < FP8_LENGTHS; i++) begin
+        if (fp8_end[i] - fp8_start[i] + 1 != lane_cycles[i]) begin
+          fail($sformatf(
+               "%0d FP8 rows of %0d elements took %0d cycles, expected %0d",
+               FP8_BURST_ROWS,
+               FP8_LENGTH[i],
+               fp8_end[i] - fp8_start[i] + 1,
+               lane_cycles[i]
+               ));
+        end
       end
     end
 
