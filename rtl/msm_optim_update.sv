@@ -400,7 +400,7 @@ module msm_optim_update
   ));
   a_trainable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_bag_valid |-> desc.fmt != FMT_INT8 && desc.dim != '0);
+    o_bag_valid |-> desc.fmt inside {FMT_FP32, FMT_BF16, FMT_FP16} && desc.dim != '0);
   a_bag_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_bag_valid && !i_bag_ready |=> o_bag_valid && $stable(
