@@ -20,6 +20,29 @@ module unpack_tb;
       .o_value     (value)
   );
 
+  // every word of the table, in order, or the test stops
+  task automatic load_table(string path);
+    int    fd;
+    int    count;
+    string text;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open FP8 table %s", path);
+    count = 0;
+    while ($fgets(
+        text, fd
+    ) != 0) begin
+      logic [31:0] word;
+      if (text.len() < 8 || text.substr(0, 1) == "//") continue;
+      if ($sscanf(text, "%h", word) != 1 || count >= ENTRIES) begin
+        $fatal(1, "FP8 table %s: bad line %0d", path, count);
+      end
+      table_value[count] = word;
+      count++;
+    end
+    $fclose(fd);
+    if (count != ENTRIES) $fatal(1, "FP8 table %s holds %0d words, not %0d", path, count, ENTRIES);
+  endtask
+
   initial begin
     string path;
     int    errors;
@@ -27,11 +50,7 @@ module unpack_tb;
     errors  = 0;
     checked = 0;
     if (!$value$plusargs("table=%s", path)) $fatal(1, "no +table= given");
-    for (int i = 0; i < ENTRIES; i++) table_value[i] = 'x;
-    $readmemh(path, table_value);
-    for (int i = 0; i < ENTRIES; i++) begin
-      if ($isunknown(table_value[i])) $fatal(1, "table %s ends before entry %0d", path, i);
-    end
+    load_table(path);
 
     for (int format = 0; format < 2; format++) begin
       for (int k = -OFFSETS / 2; k < OFFSETS / 2; k++) begin

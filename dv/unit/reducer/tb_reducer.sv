@@ -154,6 +154,31 @@ module tb_reducer;
     return fp8_table[(format*FP8_OFFSETS+$signed(offset)+FP8_OFFSETS/2)*FP8_CODES+int'(code)];
   endfunction
 
+  // every word of the table, in order, or the test stops
+  task automatic load_fp8_table(string path);
+    int    fd;
+    int    count;
+    string text;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open FP8 table %s", path);
+    count = 0;
+    while ($fgets(
+        text, fd
+    ) != 0) begin
+      logic [31:0] word;
+      if (text.len() < 8 || text.substr(0, 1) == "//") continue;
+      if ($sscanf(text, "%h", word) != 1 || count >= FP8_ENTRIES) begin
+        $fatal(1, "FP8 table %s: bad line %0d", path, count);
+      end
+      fp8_table[count] = word;
+      count++;
+    end
+    $fclose(fd);
+    if (count != FP8_ENTRIES) begin
+      $fatal(1, "FP8 table %s holds %0d words, not %0d", path, count, FP8_ENTRIES);
+    end
+  endtask
+
   // mostly finite FP8 bytes, with every code, NaN and infinity among them
   function automatic logic [7:0] random_fp8(fmt_e fmt);
     logic [7:0] code;
@@ -594,12 +619,9 @@ module tb_reducer;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     begin
       string path;
-      if (!$value$plusargs("fp8_table=%s", path)) $fatal(1, "no +fp8_table= given");
-      foreach (fp8_table[i]) fp8_table[i] = 'x;
-      $readmemh(path, fp8_table);
-      foreach (fp8_table[i]) begin
-        if ($isunknown(fp8_table[i])) $fatal(1, "FP8 table %s ends before entry %0d", path, i);
-      end
+      // the coverage build runs without the plusarg and finds the table of make
+      if (!$value$plusargs("fp8_table=%s", path)) path = "build/fpu/fp8_table.txt";
+      load_fp8_table(path);
     end
     errors = 0;
     partial_bags = 0;
