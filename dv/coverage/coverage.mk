@@ -134,7 +134,7 @@ $(COV_FPU_VEC): dv/py/fp_vectors.py
 # one line per run: a name for its log and counts, then the command; every
 # top-level test but the performance runs on the seed of dv-test, and the
 # random tests on a few of its further seeds
-$(COV_BUILD)/runs.txt: $(COV_BINS)
+$(COV_BUILD)/runs.txt: $(COV_BINS) $(REDUCER_FP8)
 	@{ for test in $$($(COV_TB) --list | grep -v '^perf_'); do \
 	     echo "tb.$$test.$(DV_SEED) $(COV_TB) +test=$$test +seed=$(DV_SEED) +verilator+rand+reset+2"; done; \
 	   for test in $$($(COV_TB) --list | grep '^random_'); do for seed in $(COV_RANDOM_SEEDS); do \
@@ -157,7 +157,7 @@ $(COV_BUILD)/runs.txt: $(COV_BINS)
 	   echo "fe.perf.7 $(COV_FE) +perf +seed=7 +verilator+seed+7 +verilator+rand+reset+2"; \
 	   echo "fe.perf_one_ref.8 $(COV_FE) +perf +kmax=1 +slotlat=150 +seed=8 +verilator+seed+8 +verilator+rand+reset+2"; \
 	   for seed in $(REDUCER_SEEDS); do \
-	     echo "reducer.$$seed $(COV_REDUCER) +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2"; done; \
+	     echo "reducer.$$seed $(COV_REDUCER) +seed=$$seed +fp8_table=$(REDUCER_FP8) +verilator+seed+$$seed +verilator+rand+reset+2"; done; \
 	   for seed in $(OPTIM_SEEDS); do \
 	     echo "optim.$$seed $(COV_OPTIM) +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2"; done; \
 	   echo "fpu.plain.$(FPU_SEED) $(COV_FPU) $(COV_FPU_VEC) +verilator+rand+reset+2 +verilator+seed+$(FPU_SEED)"; \
