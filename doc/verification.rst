@@ -596,8 +596,8 @@ Exclusions
      - Generated constant table of 1,024 reciprocals, one case item per bag
        length. The tests reach the lengths they use, and every mean-pool
        result checks the entries it reads against the model.
-   * - function ``tree_levels`` of ``msm_fp32_mul.sv``, ``msm_row_locate.sv``
-       and ``msm_fe_job.sv``, ``msm_fe_fetch.sv`` function ``stream_depth``
+   * - function ``tree_levels`` of ``msm_csa_tree.sv``, ``msm_fe_fetch.sv``
+       function ``stream_depth``
      - Constant functions evaluated at elaboration. Verilator folds them, so
        their counters never run.
    * - ``default`` arms of the state machines in ``msm_fe_job``,

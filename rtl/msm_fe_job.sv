@@ -90,18 +90,6 @@ module msm_fe_job
 );
 
   localparam int CHK_PIPE = 2;
-  localparam int VEC_SLOTS = 3 * ((NUM_T_W + 2) / 3);
-  localparam int VEC_LEVELS = tree_levels(NUM_T_W);
-
-  function automatic int tree_levels(input int rows);
-    int levels;
-    levels = 0;
-    while (rows > 2) begin
-      rows = 2 * (rows / 3) + rows % 3;
-      levels++;
-    end
-    return levels;
-  endfunction
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -128,8 +116,9 @@ module msm_fe_job
   logic      [  VEC_CNT_W-1:0] vectors_r;
   logic      [  VEC_CNT_W-1:0] vec_sum_r;
   logic      [  VEC_CNT_W-1:0] vec_carry_r;
-  logic      [  VEC_CNT_W-1:0] vec_rows        [VEC_SLOTS];
-  logic      [  VEC_CNT_W-1:0] vec_next_rows   [VEC_SLOTS];
+  logic      [  VEC_CNT_W-1:0] vec_rows        [ NUM_T_W];
+  logic      [  VEC_CNT_W-1:0] vec_sum;
+  logic      [  VEC_CNT_W-1:0] vec_carry;
   logic                        walk_r;
   logic                        half_r;
   logic      [            1:0] half_busy_r;
@@ -144,8 +133,8 @@ module msm_fe_job
   logic      [    TABLE_W-1:0] bad_table_r;
   err_t                        err_r;
   logic      [    TABLE_W-1:0] log_table_r;
-  logic                        chk_pipe_valid_r[ CHK_PIPE];
-  chk_t                        chk_pipe_r      [ CHK_PIPE];
+  logic                        chk_pipe_valid_r[CHK_PIPE];
+  chk_t                        chk_pipe_r      [CHK_PIPE];
   logic                        desc_we_r;
   logic      [      TABLE_W:0] desc_addr_r;
   logic      [    TABLE_W-1:0] desc_table_r;
@@ -399,26 +388,19 @@ module msm_fe_job
 
   // batch times table count in carry-save form
   always_comb begin
-    for (int slot = 0; slot < VEC_SLOTS; slot++) begin
-      vec_rows[slot] = slot < NUM_T_W && job_r.tables[slot] ? VEC_CNT_W'(job_r.batch) << slot : '0;
-    end
-    for (int level = 0; level < VEC_LEVELS; level++) begin
-      for (int group = 0; group < VEC_SLOTS / 3; group++) begin
-        logic [VEC_CNT_W-1:0] x;
-        logic [VEC_CNT_W-1:0] y;
-        logic [VEC_CNT_W-1:0] z;
-        x = vec_rows[3*group];
-        y = vec_rows[3*group+1];
-        z = vec_rows[3*group+2];
-        vec_next_rows[2*group] = x ^ y ^ z;
-        vec_next_rows[2*group+1] = ((x & y) | (x & z) | (y & z)) << 1;
-      end
-      for (int slot = 2 * (VEC_SLOTS / 3); slot < VEC_SLOTS; slot++) begin
-        vec_next_rows[slot] = '0;
-      end
-      vec_rows = vec_next_rows;
+    for (int row = 0; row < NUM_T_W; row++) begin
+      vec_rows[row] = job_r.tables[row] ? VEC_CNT_W'(job_r.batch) << row : '0;
     end
   end
+
+  msm_csa_tree #(
+      .ROWS (NUM_T_W),
+      .WIDTH(VEC_CNT_W)
+  ) u_vec_tree (
+      .i_rows (vec_rows),
+      .o_sum  (vec_sum),
+      .o_carry(vec_carry)
+  );
 
   // job fields, outcome and lookup tracking
   always_ff @(posedge i_clk) begin
@@ -428,8 +410,8 @@ module msm_fe_job
     // the vector count takes two cycles
     if (state_r == ST_DECIDE) begin
       req_line_r  <= job_r.tlist_addr[ADDR_W-1:6];
-      vec_sum_r   <= vec_rows[0];
-      vec_carry_r <= vec_rows[1];
+      vec_sum_r   <= vec_sum;
+      vec_carry_r <= vec_carry;
     end else if (o_req_valid && i_req_ready) begin
       req_line_r <= req_line_r + (ADDR_W - 6)'(burst);
     end

@@ -15,22 +15,10 @@ module msm_fp32_mul
   localparam int SHIFT_W = $clog2(PROD_W + 3);
   localparam int SCALE_W = EXP_W + 3;
   localparam int LZC_W = $clog2(SIG_W + 1);
-  localparam int ROW_SLOTS = 3 * ((SIG_W + 2) / 3);
-  localparam int TREE_LEVELS = tree_levels(SIG_W);
   localparam int RIGHT_MAX = PROD_W + 2;
   localparam int WIDE_W = PROD_W + RIGHT_MAX;
   localparam int BIAS = 127;
   localparam logic [EXP_W-1:0] EXP_MAX = '1;
-
-  function automatic int tree_levels(input int rows);
-    int levels;
-    levels = 0;
-    while (rows > 2) begin
-      rows = 2 * (rows / 3) + rows % 3;
-      levels++;
-    end
-    return levels;
-  endfunction
 
   // stage 1: partial products to carry-save form, plan the normalization
   logic [EXP_W-1:0] a_exp;
@@ -46,8 +34,9 @@ module msm_fp32_mul
   logic sign;
   logic [SIG_W-1:0] a_sig;
   logic [SIG_W-1:0] b_sig;
-  logic [PROD_W-1:0] rows[ROW_SLOTS];
-  logic [PROD_W-1:0] next_rows[ROW_SLOTS];
+  logic [PROD_W-1:0] partials[SIG_W];
+  logic [PROD_W-1:0] sum;
+  logic [PROD_W-1:0] carry;
   logic [LZC_W-1:0] a_zeros;
   logic [LZC_W-1:0] b_zeros;
   logic signed [SCALE_W-1:0] zeros_sum;
@@ -74,29 +63,20 @@ module msm_fp32_mul
   assign a_sig  = {a_exp != '0, a_frac};
   assign b_sig  = {b_exp != '0, b_frac};
 
-  // Slots past the live rows of a level hold zero, so each level compresses
-  // every group of three and the live rows stay packed at the bottom.
   always_comb begin
-    for (int slot = 0; slot < ROW_SLOTS; slot++) begin
-      rows[slot] = slot < SIG_W && b_sig[slot] ? PROD_W'(a_sig) << slot : '0;
-    end
-    for (int level = 0; level < TREE_LEVELS; level++) begin
-      for (int group = 0; group < ROW_SLOTS / 3; group++) begin
-        logic [PROD_W-1:0] x;
-        logic [PROD_W-1:0] y;
-        logic [PROD_W-1:0] z;
-        x = rows[3*group];
-        y = rows[3*group+1];
-        z = rows[3*group+2];
-        next_rows[2*group] = x ^ y ^ z;
-        next_rows[2*group+1] = ((x & y) | (x & z) | (y & z)) << 1;
-      end
-      for (int slot = 2 * (ROW_SLOTS / 3); slot < ROW_SLOTS; slot++) begin
-        next_rows[slot] = '0;
-      end
-      rows = next_rows;
+    for (int row = 0; row < SIG_W; row++) begin
+      partials[row] = b_sig[row] ? PROD_W'(a_sig) << row : '0;
     end
   end
+
+  msm_csa_tree #(
+      .ROWS (SIG_W),
+      .WIDTH(PROD_W)
+  ) u_tree (
+      .i_rows (partials),
+      .o_sum  (sum),
+      .o_carry(carry)
+  );
 
   msm_lead_zeros #(
       .WIDTH(SIG_W)
@@ -167,8 +147,8 @@ module msm_fp32_mul
       s1_special <= special;
       s1_special_value <= special_value;
       s1_sign <= sign;
-      s1_sum <= rows[0];
-      s1_carry <= rows[1];
+      s1_sum <= sum;
+      s1_carry <= carry;
       s1_left_shift <= left_shift;
       s1_right_shift <= right_shift;
       s1_extra_ok <= extra_ok;

@@ -26,19 +26,8 @@ module msm_row_locate
 
   localparam int LOW_W = LINE_ADDR_W / 2;
   localparam int HIGH_W = LINE_ADDR_W - LOW_W;
-  localparam int ROW_SLOTS = 3 * ((STRIDE_W + 3) / 3);
-  localparam int TREE_LEVELS = tree_levels(STRIDE_W + 1);
+  localparam int ROWS = STRIDE_W + 1;
   localparam int TIER_END_W = LINE_ADDR_W + 1;
-
-  function automatic int tree_levels(input int rows);
-    int levels;
-    levels = 0;
-    while (rows > 2) begin
-      rows = 2 * (rows / 3) + rows % 3;
-      levels++;
-    end
-    return levels;
-  endfunction
 
   // stage 1: range compares
   logic                              s1_valid_r;
@@ -128,8 +117,9 @@ module msm_row_locate
   logic      [      LINE_ADDR_W-1:0] s1_base;
   logic      [         STRIDE_W-1:0] s1_stride;
   logic      [          INDEX_W-1:0] s1_prev;
-  logic      [      LINE_ADDR_W-1:0] s3_rows         [ROW_SLOTS];
-  logic      [      LINE_ADDR_W-1:0] s3_next_rows    [ROW_SLOTS];
+  logic      [      LINE_ADDR_W-1:0] s3_rows         [ROWS];
+  logic      [      LINE_ADDR_W-1:0] s3_sum;
+  logic      [      LINE_ADDR_W-1:0] s3_carry;
   logic      [              LOW_W:0] s4_line_low;
   logic      [                  7:0] s6_page_end;
   logic      [       TIER_END_W-1:0] s6_tier_end;
@@ -170,35 +160,22 @@ module msm_row_locate
     end
   end
 
-  // The base takes the slot after the partial products. Slots past the live
-  // rows of a level hold zero, so each level compresses every group of three.
+  // partial products, then the base in the last row
   always_comb begin
-    for (int slot = 0; slot < ROW_SLOTS; slot++) begin
-      if (slot < STRIDE_W) begin
-        s3_rows[slot] = s3_stride_r[slot] ? LINE_ADDR_W'(s3_delta_r) << slot : '0;
-      end else if (slot == STRIDE_W) begin
-        s3_rows[slot] = s3_base_r;
-      end else begin
-        s3_rows[slot] = '0;
-      end
+    for (int row = 0; row < STRIDE_W; row++) begin
+      s3_rows[row] = s3_stride_r[row] ? LINE_ADDR_W'(s3_delta_r) << row : '0;
     end
-    for (int level = 0; level < TREE_LEVELS; level++) begin
-      for (int group = 0; group < ROW_SLOTS / 3; group++) begin
-        logic [LINE_ADDR_W-1:0] x;
-        logic [LINE_ADDR_W-1:0] y;
-        logic [LINE_ADDR_W-1:0] z;
-        x = s3_rows[3*group];
-        y = s3_rows[3*group+1];
-        z = s3_rows[3*group+2];
-        s3_next_rows[2*group] = x ^ y ^ z;
-        s3_next_rows[2*group+1] = ((x & y) | (x & z) | (y & z)) << 1;
-      end
-      for (int slot = 2 * (ROW_SLOTS / 3); slot < ROW_SLOTS; slot++) begin
-        s3_next_rows[slot] = '0;
-      end
-      s3_rows = s3_next_rows;
-    end
+    s3_rows[STRIDE_W] = s3_base_r;
   end
+
+  msm_csa_tree #(
+      .ROWS (ROWS),
+      .WIDTH(LINE_ADDR_W)
+  ) u_tree (
+      .i_rows (s3_rows),
+      .o_sum  (s3_sum),
+      .o_carry(s3_carry)
+  );
 
   // the carry-propagate add is split over two stages
   assign s4_line_low = (LOW_W + 1)'(s4_sum_r[LOW_W-1:0]) + (LOW_W + 1)'(s4_carry_r[LOW_W-1:0]);
@@ -262,8 +239,8 @@ module msm_row_locate
     s4_miss_r       <= s3_miss_r;
     s4_tier_r       <= s3_tier_r;
     s4_fmt_r        <= s3_fmt_r;
-    s4_sum_r        <= s3_rows[0];
-    s4_carry_r      <= s3_rows[1];
+    s4_sum_r        <= s3_sum;
+    s4_carry_r      <= s3_carry;
     s4_lines_r      <= s3_lines_r;
     s4_short_r      <= s3_short_r;
 

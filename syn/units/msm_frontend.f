@@ -4,6 +4,7 @@ rtl/common/msm_skid.sv
 rtl/common/msm_fifo.sv
 rtl/common/msm_ram_sp.sv
 rtl/common/msm_ram_1r1w.sv
+rtl/common/msm_csa_tree.sv
 rtl/msm_row_locate.sv
 rtl/msm_fe_bag.sv
 rtl/msm_fe_classify.sv

@@ -19,13 +19,14 @@ smtbmc bitwuzla
 
 [script]
 !grep -q 'onehot(beat_pitch)' msm_fe_job.sv && sed -i -f onehot.sed msm_fe_job.sv
-read_slang msm_pkg.sv msm_fe_pkg.sv msm_fifo.sv msm_fe_job.sv msm_fe_bwd_disp.sv msm_fe_job_m77.sv --top msm_fe_job_m77
+read_slang msm_pkg.sv msm_fe_pkg.sv msm_fifo.sv msm_csa_tree.sv msm_fe_job.sv msm_fe_bwd_disp.sv msm_fe_job_m77.sv --top msm_fe_job_m77
 prep -top msm_fe_job_m77
 
 [files]
 gate/rtl/msm_pkg.sv
 gate/rtl/msm_fe_pkg.sv
 gate/rtl/common/msm_fifo.sv
+gate/rtl/common/msm_csa_tree.sv
 gate/rtl/msm_fe_job.sv
 gate/rtl/msm_fe_bwd_disp.sv
 
