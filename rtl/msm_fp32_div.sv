@@ -33,14 +33,14 @@ module msm_fp32_div
   // stage 0: classify, normalize, plan the exponent
   logic [EXP_W-1:0] a_exp;
   logic [EXP_W-1:0] b_exp;
-  logic [FRAC_W-1:0] a_frac;
-  logic [FRAC_W-1:0] b_frac;
   logic a_nan;
   logic b_nan;
   logic a_inf;
   logic b_inf;
   logic a_zero;
   logic b_zero;
+  logic a_sign;
+  logic b_sign;
   logic sign;
   logic [SIG_W-1:0] a_sig;
   logic [SIG_W-1:0] b_sig;
@@ -53,19 +53,27 @@ module msm_fp32_div
   logic special;
   logic [31:0] special_value;
 
-  assign a_exp  = i_a[30:23];
-  assign b_exp  = i_b[30:23];
-  assign a_frac = i_a[22:0];
-  assign b_frac = i_b[22:0];
-  assign a_nan  = a_exp == EXP_MAX && a_frac != '0;
-  assign b_nan  = b_exp == EXP_MAX && b_frac != '0;
-  assign a_inf  = a_exp == EXP_MAX && a_frac == '0;
-  assign b_inf  = b_exp == EXP_MAX && b_frac == '0;
-  assign a_zero = i_a[30:0] == '0;
-  assign b_zero = i_b[30:0] == '0;
-  assign sign   = i_a[31] ^ i_b[31];
-  assign a_sig  = {a_exp != '0, a_frac};
-  assign b_sig  = {b_exp != '0, b_frac};
+  msm_fp32_operand u_a_operand (
+      .i_value(i_a),
+      .o_sign (a_sign),
+      .o_exp  (a_exp),
+      .o_sig  (a_sig),
+      .o_nan  (a_nan),
+      .o_inf  (a_inf),
+      .o_zero (a_zero)
+  );
+
+  msm_fp32_operand u_b_operand (
+      .i_value(i_b),
+      .o_sign (b_sign),
+      .o_exp  (b_exp),
+      .o_sig  (b_sig),
+      .o_nan  (b_nan),
+      .o_inf  (b_inf),
+      .o_zero (b_zero)
+  );
+
+  assign sign = a_sign ^ b_sign;
 
   msm_lead_zeros #(
       .WIDTH(SIG_W)

@@ -5,6 +5,7 @@ rtl/common/msm_ram_sp.sv
 rtl/common/msm_ram_1r1w.sv
 rtl/common/msm_lead_zeros.sv
 rtl/common/msm_csa_tree.sv
+rtl/common/msm_fp32_operand.sv
 rtl/msm_fp32_add.sv
 rtl/msm_fp32_mul.sv
 rtl/msm_fp_unpack.sv

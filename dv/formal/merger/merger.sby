@@ -24,11 +24,11 @@ cover: smtbmc yices
 bmc: abc bmc3
 
 [script]
-slots: read_slang -G CREDIT_AT_RELEASE=1 --blackboxed-module msm_fp32_add --blackboxed-module msm_fp32_mul --blackboxed-module msm_recip_rom msm_pkg.sv msm_fifo.sv msm_ram_sp.sv msm_ram_1r1w.sv msm_skid.sv fakeram7_64x256.sv fakeregfile_32x46.sv msm_lead_zeros.sv msm_csa_tree.sv msm_fp32_add.sv msm_fp32_mul.sv msm_recip_rom.sv msm_merger_add.sv msm_merger_release.sv msm_merger.sv msm_merger_formal.sv --top msm_merger_formal
-order: read_slang -G PATHS_IDLE=1 --blackboxed-module msm_fp32_add --blackboxed-module msm_fp32_mul --blackboxed-module msm_recip_rom msm_pkg.sv msm_fifo.sv msm_ram_sp.sv msm_ram_1r1w.sv msm_skid.sv fakeram7_64x256.sv fakeregfile_32x46.sv msm_lead_zeros.sv msm_csa_tree.sv msm_fp32_add.sv msm_fp32_mul.sv msm_recip_rom.sv msm_merger_add.sv msm_merger_release.sv msm_merger.sv msm_merger_formal.sv --top msm_merger_formal
-accept: read_slang -G CREDIT_AT_RELEASE=1 --blackboxed-module msm_fp32_add --blackboxed-module msm_fp32_mul --blackboxed-module msm_recip_rom msm_pkg.sv msm_fifo.sv msm_ram_sp.sv msm_ram_1r1w.sv msm_skid.sv fakeram7_64x256.sv fakeregfile_32x46.sv msm_lead_zeros.sv msm_csa_tree.sv msm_fp32_add.sv msm_fp32_mul.sv msm_recip_rom.sv msm_merger_add.sv msm_merger_release.sv msm_merger.sv msm_merger_formal.sv --top msm_merger_formal
-cover: read_slang -G DIM_LIMIT=16 --blackboxed-module msm_fp32_add --blackboxed-module msm_fp32_mul --blackboxed-module msm_recip_rom msm_pkg.sv msm_fifo.sv msm_ram_sp.sv msm_ram_1r1w.sv msm_skid.sv fakeram7_64x256.sv fakeregfile_32x46.sv msm_lead_zeros.sv msm_csa_tree.sv msm_fp32_add.sv msm_fp32_mul.sv msm_recip_rom.sv msm_merger_add.sv msm_merger_release.sv msm_merger.sv msm_merger_formal.sv --top msm_merger_formal
-bmc: read_slang -G DIM_LIMIT=16 --blackboxed-module msm_fp32_add --blackboxed-module msm_fp32_mul --blackboxed-module msm_recip_rom msm_pkg.sv msm_fifo.sv msm_ram_sp.sv msm_ram_1r1w.sv msm_skid.sv fakeram7_64x256.sv fakeregfile_32x46.sv msm_lead_zeros.sv msm_csa_tree.sv msm_fp32_add.sv msm_fp32_mul.sv msm_recip_rom.sv msm_merger_add.sv msm_merger_release.sv msm_merger.sv msm_merger_formal.sv --top msm_merger_formal
+slots: read_slang -G CREDIT_AT_RELEASE=1 --blackboxed-module msm_fp32_add --blackboxed-module msm_fp32_mul --blackboxed-module msm_recip_rom msm_pkg.sv msm_fifo.sv msm_ram_sp.sv msm_ram_1r1w.sv msm_skid.sv fakeram7_64x256.sv fakeregfile_32x46.sv msm_lead_zeros.sv msm_csa_tree.sv msm_fp32_operand.sv msm_fp32_add.sv msm_fp32_mul.sv msm_recip_rom.sv msm_merger_add.sv msm_merger_release.sv msm_merger.sv msm_merger_formal.sv --top msm_merger_formal
+order: read_slang -G PATHS_IDLE=1 --blackboxed-module msm_fp32_add --blackboxed-module msm_fp32_mul --blackboxed-module msm_recip_rom msm_pkg.sv msm_fifo.sv msm_ram_sp.sv msm_ram_1r1w.sv msm_skid.sv fakeram7_64x256.sv fakeregfile_32x46.sv msm_lead_zeros.sv msm_csa_tree.sv msm_fp32_operand.sv msm_fp32_add.sv msm_fp32_mul.sv msm_recip_rom.sv msm_merger_add.sv msm_merger_release.sv msm_merger.sv msm_merger_formal.sv --top msm_merger_formal
+accept: read_slang -G CREDIT_AT_RELEASE=1 --blackboxed-module msm_fp32_add --blackboxed-module msm_fp32_mul --blackboxed-module msm_recip_rom msm_pkg.sv msm_fifo.sv msm_ram_sp.sv msm_ram_1r1w.sv msm_skid.sv fakeram7_64x256.sv fakeregfile_32x46.sv msm_lead_zeros.sv msm_csa_tree.sv msm_fp32_operand.sv msm_fp32_add.sv msm_fp32_mul.sv msm_recip_rom.sv msm_merger_add.sv msm_merger_release.sv msm_merger.sv msm_merger_formal.sv --top msm_merger_formal
+cover: read_slang -G DIM_LIMIT=16 --blackboxed-module msm_fp32_add --blackboxed-module msm_fp32_mul --blackboxed-module msm_recip_rom msm_pkg.sv msm_fifo.sv msm_ram_sp.sv msm_ram_1r1w.sv msm_skid.sv fakeram7_64x256.sv fakeregfile_32x46.sv msm_lead_zeros.sv msm_csa_tree.sv msm_fp32_operand.sv msm_fp32_add.sv msm_fp32_mul.sv msm_recip_rom.sv msm_merger_add.sv msm_merger_release.sv msm_merger.sv msm_merger_formal.sv --top msm_merger_formal
+bmc: read_slang -G DIM_LIMIT=16 --blackboxed-module msm_fp32_add --blackboxed-module msm_fp32_mul --blackboxed-module msm_recip_rom msm_pkg.sv msm_fifo.sv msm_ram_sp.sv msm_ram_1r1w.sv msm_skid.sv fakeram7_64x256.sv fakeregfile_32x46.sv msm_lead_zeros.sv msm_csa_tree.sv msm_fp32_operand.sv msm_fp32_add.sv msm_fp32_mul.sv msm_recip_rom.sv msm_merger_add.sv msm_merger_release.sv msm_merger.sv msm_merger_formal.sv --top msm_merger_formal
 cutpoint -blackbox
 cutpoint t:$mem_v2 n:*g_64x256.u_macro.mem %i
 cutpoint t:$mem_v2 n:*g_32x46.u_macro.mem %i n:*g_col[0].g_32x46.u_macro.mem %d
@@ -60,6 +60,7 @@ opt_clean
 ../../../rtl/macros/fakeregfile_32x46.sv
 ../../../rtl/common/msm_lead_zeros.sv
 ../../../rtl/common/msm_csa_tree.sv
+../../../rtl/common/msm_fp32_operand.sv
 ../../../rtl/msm_fp32_add.sv
 ../../../rtl/msm_fp32_mul.sv
 ../../../rtl/msm_recip_rom.sv

@@ -2,7 +2,7 @@
 MERGER_TASKS := slots order accept cover
 PROVE_TASKS += $(addprefix merger.,$(MERGER_TASKS))
 PROVE_MERGER_SOURCES := rtl/msm_merger.sv rtl/msm_merger_add.sv rtl/msm_merger_release.sv rtl/common/msm_lead_zeros.sv \
-                        rtl/common/msm_csa_tree.sv \
+                        rtl/common/msm_csa_tree.sv rtl/common/msm_fp32_operand.sv \
                         rtl/common/msm_fifo.sv rtl/common/msm_skid.sv rtl/common/msm_ram_sp.sv \
                         rtl/common/msm_ram_1r1w.sv $(wildcard $(PROVE_DIR)/merger/*)
 

@@ -57,7 +57,7 @@ reach: chformal -assert -remove
 reach: cutpoint -blackbox
 reach: prep -top msm_optim_stage_formal
 reach: flatten
-whole: read_slang --blackboxed-module msm_fifo --blackboxed-module msm_ram_1r1w --blackboxed-module msm_optim_sumsq --blackboxed-module msm_optim_step --blackboxed-module msm_optim_update --blackboxed-module msm_optim_write --blackboxed-module msm_recip_rom --blackboxed-module msm_fp32_add --blackboxed-module msm_fp32_mul --blackboxed-module msm_fp32_sqrt --blackboxed-module msm_fp32_div --blackboxed-module msm_fp_pack msm_pkg.sv msm_fifo.sv msm_skid.sv msm_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv msm_lead_zeros.sv msm_csa_tree.sv msm_radix4_digit.sv msm_fp32_add.sv msm_fp32_mul.sv msm_fp32_sqrt.sv msm_fp32_div.sv msm_fp_pack.sv msm_recip_rom.sv msm_optim_sumsq.sv msm_optim_step.sv msm_optim_update.sv msm_optim_write.sv msm_optim_stage.sv msm_optim.sv msm_optim_formal.sv --top msm_optim_formal
+whole: read_slang --blackboxed-module msm_fifo --blackboxed-module msm_ram_1r1w --blackboxed-module msm_optim_sumsq --blackboxed-module msm_optim_step --blackboxed-module msm_optim_update --blackboxed-module msm_optim_write --blackboxed-module msm_recip_rom --blackboxed-module msm_fp32_add --blackboxed-module msm_fp32_mul --blackboxed-module msm_fp32_sqrt --blackboxed-module msm_fp32_div --blackboxed-module msm_fp_pack msm_pkg.sv msm_fifo.sv msm_skid.sv msm_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv msm_lead_zeros.sv msm_csa_tree.sv msm_fp32_operand.sv msm_radix4_digit.sv msm_fp32_add.sv msm_fp32_mul.sv msm_fp32_sqrt.sv msm_fp32_div.sv msm_fp_pack.sv msm_recip_rom.sv msm_optim_sumsq.sv msm_optim_step.sv msm_optim_update.sv msm_optim_write.sv msm_optim_stage.sv msm_optim.sv msm_optim_formal.sv --top msm_optim_formal
 whole: hierarchy -top msm_optim_formal
 whole: chformal -assert -remove c:a_buf_bound c:a_bags_bound c:a_live_bound c:a_job_between_jobs c:a_upd_stable c:a_rec_kind c:a_state_adagrad c:a_on_fmt c:a_off_fmt
 pair: chformal -assert -remove c:a_*
@@ -84,6 +84,7 @@ opt_clean
 ../../../rtl/macros/fakeregfile_64x64.sv
 ../../../rtl/common/msm_lead_zeros.sv
 ../../../rtl/common/msm_csa_tree.sv
+../../../rtl/common/msm_fp32_operand.sv
 ../../../rtl/common/msm_radix4_digit.sv
 ../../../rtl/msm_fp32_add.sv
 ../../../rtl/msm_fp32_mul.sv

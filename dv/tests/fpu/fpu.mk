@@ -10,7 +10,7 @@ FPU_RANDOM  ?= 100000
 FPU_VECTORS := $(FPU_BUILD)/fp32_vectors_s$(FPU_SEED)_r$(FPU_RANDOM).txt
 FPU_BIN     := $(FPU_BUILD)/obj/Vfpu_tb_top
 FPU_RTL     := rtl/msm_pkg.sv rtl/common/msm_lead_zeros.sv rtl/common/msm_csa_tree.sv \
-               rtl/msm_fp32_add.sv rtl/msm_fp32_mul.sv $(FPU_DIR)/fpu_tb_top.sv
+               rtl/common/msm_fp32_operand.sv rtl/msm_fp32_add.sv rtl/msm_fp32_mul.sv $(FPU_DIR)/fpu_tb_top.sv
 
 .PHONY: fpu-test fpu-vectors
 
@@ -42,7 +42,7 @@ FPU_OPT_VECTORS := $(call FPU_OPT_FILE,sqrt,$(FPU_OPT_RANDOM)) $(call FPU_OPT_FI
                    $(call FPU_OPT_FILE,pack,$(FPU_OPT_RANDOM)) $(call FPU_OPT_FILE,step,$(FPU_OPT_STEPS))
 FPU_OPT_BIN     := $(FPU_BUILD)/opt_obj/Vopt_tb_top
 FPU_OPT_RTL     := rtl/msm_pkg.sv rtl/common/msm_lead_zeros.sv rtl/common/msm_csa_tree.sv \
-                   rtl/msm_fp32_add.sv rtl/msm_fp32_mul.sv \
+                   rtl/common/msm_fp32_operand.sv rtl/msm_fp32_add.sv rtl/msm_fp32_mul.sv \
                    rtl/common/msm_radix4_digit.sv rtl/msm_fp32_sqrt.sv rtl/msm_fp32_div.sv rtl/msm_fp_pack.sv rtl/msm_optim_step.sv \
                    $(FPU_DIR)/opt_tb_top.sv
 FPU_OPT_ARGS     = --sqrt $(word 1,$(FPU_OPT_VECTORS)) --div $(word 2,$(FPU_OPT_VECTORS)) \
