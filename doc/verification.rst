@@ -1014,8 +1014,9 @@ burst limit. ``rde.wlcover`` reaches, under the same bounds, an ID held for
 so both bounds are tight and the bounds on the environment leave the pools
 reachable in full.
 
-Each property is also a concurrent assertion in ``msm_rde_wr``, which the
-read engine's unit test and every top-level test run:
+Each property is also a concurrent assertion in ``msm_rde_wr`` or in its ID
+free list (``msm_rde_ids``), which the read engine's unit test and every
+top-level test run:
 
 .. list-table::
    :header-rows: 1
@@ -1370,8 +1371,9 @@ not part of ``make prove``:
      - Fails
    * - none
      - a write response puts back the ID at the head of the free list
-       instead of its own (``free_id`` for ``b_id`` in ``free_push_id``), so
-       that ID is handed out twice while the other is lost
+       instead of its own (``o_free_id`` for ``i_ret_id`` in
+       ``free_push_id`` of ``msm_rde_ids``), so that ID is handed out twice
+       while the other is lost
      - ``rde.wbmc``, 24 cycles
      - ``f_return``, step 8
    * - ``p07``

@@ -36,7 +36,6 @@ module msm_rde_port
   localparam logic [LND_LINE_W-1:0] RING_MASK = LND_LINE_W'(RING_LINES - 1);
   localparam int BEAT_Q_DEPTH = 4;
   localparam int BEAT_Q_CNT_W = $clog2(BEAT_Q_DEPTH + 3) + 1;
-  localparam int FREE_CNT_W = $clog2(IDS + 3) + 1;
   localparam int ID_W = $clog2(IDS);
 
   typedef struct packed {
@@ -55,17 +54,12 @@ module msm_rde_port
     logic [ROW_LINES_W-1:0] lines;
   } rbeat_q_t;
 
-  // id free list, filled by a counter after reset
-  logic                  init_done_r;
-  logic [      ID_W-1:0] init_id_r;
-  logic                  free_push;
-  logic [      ID_W-1:0] free_push_id;
-  logic                  free_push_ready;
-  logic                  free_valid;
-  logic                  free_pop;
-  logic [      ID_W-1:0] free_id;
-  logic [FREE_CNT_W-1:0] free_count;
-  logic                  ids_home;
+  // id free list
+  logic            init_done;
+  logic            id_return;
+  logic            free_valid;
+  logic [ID_W-1:0] free_id;
+  logic            ids_home;
 
   // address channel
   typedef struct packed {
@@ -108,40 +102,25 @@ module msm_rde_port
   lbeat_t                       out_beat_r;
   logic                         id_ret_r;
 
-  // free list
-  assign free_push    = !init_done_r || (q_pop && q_head.last);
-  assign free_push_id = init_done_r ? q_head.id : init_id_r;
-  assign free_pop     = ar_load;
+  // free list, an id back with the last beat of its burst
+  assign id_return = q_pop && q_head.last;
 
-  msm_fifo #(
-      .WIDTH(ID_W),
-      .DEPTH(IDS)
-  ) u_free (
+  msm_rde_ids #(
+      .IDS(IDS)
+  ) u_ids (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(free_push),
-      .o_push_ready(free_push_ready),
-      .i_push_data (free_push_id),
-      .o_pop_valid (free_valid),
-      .i_pop_ready (free_pop),
-      .o_pop_data  (free_id),
-      .o_count     (free_count)
+      .i_alloc     (ar_load),
+      .i_ret_valid (id_return),
+      .i_ret_id    (q_head.id),
+      .o_init_done (init_done),
+      .o_free_valid(free_valid),
+      .o_free_id   (free_id),
+      .o_home      (ids_home)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      init_done_r <= 1'b0;
-      init_id_r   <= '0;
-    end else if (!init_done_r) begin
-      init_id_r <= init_id_r + 1'b1;
-      if (init_id_r == ID_W'(IDS - 1)) begin
-        init_done_r <= 1'b1;
-      end
-    end
-  end
-
   // address channel, a skid keeps arready off the request path
-  assign o_req_ready = init_done_r && free_valid && ar_ready;
+  assign o_req_ready = init_done && free_valid && ar_ready;
   assign ar_load     = i_req_valid && o_req_ready;
   assign ar_in.id    = free_id;
   assign ar_in.addr  = {i_req.line, 6'd0};
@@ -283,18 +262,15 @@ module msm_rde_port
   assign o_beat = out_beat_r;
   assign o_id_ret = id_ret_r;
 
-  // no request is taken while the free list fills, so no id can be out then
-  assign ids_home = !init_done_r || free_count == FREE_CNT_W'(IDS);
   assign o_idle = ids_home && !ar_valid && !r1_valid_r && !q_pop_valid && !out_valid_r;
 
 `ifndef SYNTHESIS
   localparam int RETURN_BOUND = 4;
 
-  logic [       IDS-1:0] outstanding_r;
-  logic [       IDS-1:0] rlast_taken_r;
-  logic [           2:0] return_wait_r     [IDS];
-  logic [       IDS-1:0] return_late;
-  logic [FREE_CNT_W-1:0] outstanding_count;
+  logic [IDS-1:0] outstanding_r;
+  logic [IDS-1:0] rlast_taken_r;
+  logic [    2:0] return_wait_r [IDS];
+  logic [IDS-1:0] return_late;
 
   // ready cycles of the landing buffer between an id's RLAST and its return
   always_ff @(posedge i_clk) begin
@@ -325,15 +301,11 @@ module msm_rde_port
   end
 
   always_comb begin
-    outstanding_count = '0;
     for (int id = 0; id < IDS; id++) begin
-      outstanding_count += FREE_CNT_W'(outstanding_r[id]);
       return_late[id] = return_wait_r[id] > 3'(RETURN_BOUND);
     end
   end
 
-  a_id_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_load |-> !outstanding_r[free_id]);
   a_beat_known_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) q_pop |-> outstanding_r[q_head.id]);
   a_beat_count :
@@ -359,18 +331,13 @@ module msm_rde_port
   assert property (@(posedge i_clk) !i_rst_n |-> !m_axi_arvalid && !m_axi_rready);
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r1_valid_r |-> q_push_ready);
-  a_free_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_push |-> free_push_ready);
   a_beat_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_accept |-> outstanding_r[r_id]);
-  a_free_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    init_done_r |-> free_count + outstanding_count == FREE_CNT_W'(IDS));
   a_return_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) return_late == '0);
 
   c_id_pool_empty :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) init_done_r && !free_valid);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) init_done && !free_valid);
   c_err_last_beat :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     q_pop && q_head.last && q_head.err && head_cnt != '0);

@@ -37,7 +37,6 @@ module msm_rde_wr
 );
 
   localparam int ID_W = $clog2(IDS);
-  localparam int FREE_CNT_W = $clog2(IDS + 3) + 1;
 
   typedef struct packed {
     logic [ID_W-1:0]        id;
@@ -51,16 +50,10 @@ module msm_rde_wr
     logic [LINE_W-1:0]     data;
   } w_t;
 
-  // id free list, filled by a counter after reset
-  logic                   init_done_r;
-  logic [       ID_W-1:0] init_id_r;
-  logic                   free_push;
-  logic [       ID_W-1:0] free_push_id;
-  logic                   free_push_ready;
+  // id free list
+  logic                   init_done;
   logic                   free_valid;
-  logic                   free_pop;
   logic [       ID_W-1:0] free_id;
-  logic [ FREE_CNT_W-1:0] free_count;
   logic                   ids_home;
 
   // burst framing
@@ -87,44 +80,27 @@ module msm_rde_wr
   logic                   b1_valid_r;
   logic                   b1_err_r;
 
-  // free list
-  assign free_push    = !init_done_r || b_accept;
-  assign free_push_id = init_done_r ? b_id : init_id_r;
-  assign free_pop     = alloc;
-
-  msm_fifo #(
-      .WIDTH(ID_W),
-      .DEPTH(IDS)
-  ) u_free (
+  // free list, an id back with its response
+  msm_rde_ids #(
+      .IDS(IDS)
+  ) u_ids (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(free_push),
-      .o_push_ready(free_push_ready),
-      .i_push_data (free_push_id),
-      .o_pop_valid (free_valid),
-      .i_pop_ready (free_pop),
-      .o_pop_data  (free_id),
-      .o_count     (free_count)
+      .i_alloc     (alloc),
+      .i_ret_valid (b_accept),
+      .i_ret_id    (b_id),
+      .o_init_done (init_done),
+      .o_free_valid(free_valid),
+      .o_free_id   (free_id),
+      .o_home      (ids_home)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      init_done_r <= 1'b0;
-      init_id_r   <= '0;
-    end else if (!init_done_r) begin
-      init_id_r <= init_id_r + 1'b1;
-      if (init_id_r == ID_W'(IDS - 1)) begin
-        init_done_r <= 1'b1;
-      end
-    end
-  end
 
   // A burst's first beat needs an id and room on both channels, its other
   // beats only room for data, so a burst already under way always finishes
   // and its response can free the ids that the next one waits for.
   assign first      = left_r == '0;
   assign beat_last  = first ? i_wr.beats == ROW_LINES_W'(1) : left_r == ROW_LINES_W'(1);
-  assign o_wr_ready = first ? init_done_r && free_valid && aw_ready && w_ready : w_ready;
+  assign o_wr_ready = first ? init_done && free_valid && aw_ready && w_ready : w_ready;
   assign accept     = i_wr_valid && o_wr_ready;
   assign alloc      = accept && first;
 
@@ -219,10 +195,8 @@ module msm_rde_wr
   end
 
   assign o_done = b1_valid_r;
-  assign o_err = b1_err_r;
+  assign o_err  = b1_err_r;
 
-  // no beat is taken while the free list fills, so no id can be out then
-  assign ids_home = !init_done_r || free_count == FREE_CNT_W'(IDS);
   assign o_idle = ids_home && first && !aw_valid && !w_valid && !b1_valid_r;
 
 `ifndef SYNTHESIS
@@ -231,23 +205,22 @@ module msm_rde_wr
   localparam int OWN_BOUND = MAX_ROW_LINES + 8;
   localparam int OWN_W = $clog2(OWN_BOUND + 2);
 
-  logic [       IDS-1:0] outstanding_r;
-  logic [       IDS-1:0] aw_sent_r;
-  logic [           7:0] len_r             [     IDS];
-  logic [           7:0] ring_len_r        [LEN_RING];
-  logic [ LEN_PTR_W-1:0] ring_wr_r;
-  logic [ LEN_PTR_W-1:0] ring_rd_r;
-  logic [   LEN_PTR_W:0] ring_count_r;
-  logic [           7:0] w_count_r;
-  logic [           7:0] aw_bursts_r;
-  logic [           7:0] w_bursts_r;
-  logic                  w_accept;
-  logic [FREE_CNT_W-1:0] outstanding_count;
-  logic [       IDS-1:0] w_done_r;
-  logic [      ID_W-1:0] ring_id_r         [LEN_RING];
-  logic [     OWN_W-1:0] own_r             [     IDS];
-  logic                  own_excused;
-  logic                  own_ok;
+  logic [      IDS-1:0] outstanding_r;
+  logic [      IDS-1:0] aw_sent_r;
+  logic [          7:0] len_r         [     IDS];
+  logic [          7:0] ring_len_r    [LEN_RING];
+  logic [LEN_PTR_W-1:0] ring_wr_r;
+  logic [LEN_PTR_W-1:0] ring_rd_r;
+  logic [  LEN_PTR_W:0] ring_count_r;
+  logic [          7:0] w_count_r;
+  logic [          7:0] aw_bursts_r;
+  logic [          7:0] w_bursts_r;
+  logic                 w_accept;
+  logic [      IDS-1:0] w_done_r;
+  logic [     ID_W-1:0] ring_id_r     [LEN_RING];
+  logic [    OWN_W-1:0] own_r         [     IDS];
+  logic                 own_excused;
+  logic                 own_ok;
 
   // ids between allocation and response, burst lengths in data order, and bursts done per channel
   assign w_accept = m_axi_wvalid && m_axi_wready;
@@ -319,13 +292,6 @@ module msm_rde_wr
     end
   end
 
-  always_comb begin
-    outstanding_count = '0;
-    for (int id = 0; id < IDS; id++) begin
-      outstanding_count += FREE_CNT_W'(outstanding_r[id]);
-    end
-  end
-
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
@@ -336,8 +302,6 @@ module msm_rde_wr
     m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
   ));
-  a_id_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> !outstanding_r[free_id]);
   a_b_known_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     b_accept |-> 32'(m_axi_bid) < IDS && outstanding_r[b_id]);
@@ -345,9 +309,6 @@ module msm_rde_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     m_axi_awvalid |-> outstanding_r[aw_out.id] && !aw_sent_r[aw_out.id]
     && m_axi_awlen == len_r[aw_out.id]);
-  a_id_return :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    b_accept |-> free_push && free_push_ready && free_push_id == b_id);
   a_w_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     w_accept |-> ring_count_r != '0 && m_axi_wlast == (w_count_r == ring_len_r[ring_rd_r]));
@@ -365,24 +326,18 @@ module msm_rde_wr
   assert property (@(posedge i_clk) !i_rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
   a_bready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> m_axi_bready);
-  a_free_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_push |-> free_push_ready);
-  a_free_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    init_done_r |-> free_count + outstanding_count == FREE_CNT_W'(IDS));
   a_wr_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_wr_valid && !o_wr_ready |=> i_wr_valid && $stable(
       i_wr
   ));
   a_idle_home :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_idle |-> outstanding_r == '0 && (!init_done_r || free_count == FREE_CNT_W'(IDS)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_idle |-> outstanding_r == '0);
   a_id_back :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) own_ok);
 
   c_id_pool_empty :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) init_done_r && !free_valid);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) init_done && !free_valid);
   c_b_error :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) b1_valid_r && b1_err_r);
   c_w_before_aw :

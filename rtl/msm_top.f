@@ -38,6 +38,7 @@ rtl/msm_fe_bwd.sv
 rtl/msm_frontend.sv
 rtl/msm_sched_hist.sv
 rtl/msm_sched.sv
+rtl/msm_rde_ids.sv
 rtl/msm_rde_port.sv
 rtl/msm_rde_wr.sv
 rtl/msm_rde.sv

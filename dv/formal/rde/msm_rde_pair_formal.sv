@@ -259,9 +259,9 @@ module msm_rde_pair_formal
   assign ok_h_ports = u_dut.wr_port_r == out_port_r
       && u_dut.u_wr0.left_r == (out_port_r ? '0 : out_left_r)
       && u_dut.u_wr1.left_r == (out_port_r ? out_left_r : '0)
-      && u_dut.u_wr0.init_done_r == u_dut.u_wr1.init_done_r
-      && u_dut.u_wr0.init_id_r == u_dut.u_wr1.init_id_r
-      && (u_dut.u_wr0.init_done_r || out_left_r == '0);
+      && u_dut.u_wr0.u_ids.init_done_r == u_dut.u_wr1.u_ids.init_done_r
+      && u_dut.u_wr0.u_ids.init_id_r == u_dut.u_wr1.u_ids.init_id_r
+      && (u_dut.u_wr0.u_ids.init_done_r || out_left_r == '0);
 
   assign ok_h_held = (!u_check0.wr_held_r || (u_dut.u_wr_skid.out_valid_r && held_part(
       skid_out
@@ -356,15 +356,15 @@ module msm_rde_pair_formal
       .i_idle           (u_dut.wr_idle[0]),
       .i_alloc          (u_dut.u_wr0.alloc),
       .i_alloc_id       (u_dut.u_wr0.free_id),
-      .i_free_push      (u_dut.u_wr0.free_push),
-      .i_free_push_ready(u_dut.u_wr0.free_push_ready),
-      .i_free_push_id   (u_dut.u_wr0.free_push_id),
-      .i_free_count     (u_dut.u_wr0.free_count),
-      .i_free_rd_ptr    (u_dut.u_wr0.u_free.g_flops.rd_ptr_r),
-      .i_free_wr_ptr    (u_dut.u_wr0.u_free.g_flops.wr_ptr_r),
-      .i_free_mem       (u_dut.u_wr0.u_free.g_flops.mem_r),
-      .i_init_done      (u_dut.u_wr0.init_done_r),
-      .i_init_id        (u_dut.u_wr0.init_id_r),
+      .i_free_push      (u_dut.u_wr0.u_ids.free_push),
+      .i_free_push_ready(u_dut.u_wr0.u_ids.free_push_ready),
+      .i_free_push_id   (u_dut.u_wr0.u_ids.free_push_id),
+      .i_free_count     (u_dut.u_wr0.u_ids.free_count),
+      .i_free_rd_ptr    (u_dut.u_wr0.u_ids.u_free.g_flops.rd_ptr_r),
+      .i_free_wr_ptr    (u_dut.u_wr0.u_ids.u_free.g_flops.wr_ptr_r),
+      .i_free_mem       (u_dut.u_wr0.u_ids.u_free.g_flops.mem_r),
+      .i_init_done      (u_dut.u_wr0.u_ids.init_done_r),
+      .i_init_id        (u_dut.u_wr0.u_ids.init_id_r),
       .i_left           (u_dut.u_wr0.left_r),
       .i_bready_r       (u_dut.u_wr0.bready_r),
       .i_aw_out_valid   (u_dut.u_wr0.u_aw_skid.out_valid_r),
@@ -408,15 +408,15 @@ module msm_rde_pair_formal
       .i_idle           (u_dut.wr_idle[1]),
       .i_alloc          (u_dut.u_wr1.alloc),
       .i_alloc_id       (u_dut.u_wr1.free_id),
-      .i_free_push      (u_dut.u_wr1.free_push),
-      .i_free_push_ready(u_dut.u_wr1.free_push_ready),
-      .i_free_push_id   (u_dut.u_wr1.free_push_id),
-      .i_free_count     (u_dut.u_wr1.free_count),
-      .i_free_rd_ptr    (u_dut.u_wr1.u_free.g_flops.rd_ptr_r),
-      .i_free_wr_ptr    (u_dut.u_wr1.u_free.g_flops.wr_ptr_r),
-      .i_free_mem       (u_dut.u_wr1.u_free.g_flops.mem_r),
-      .i_init_done      (u_dut.u_wr1.init_done_r),
-      .i_init_id        (u_dut.u_wr1.init_id_r),
+      .i_free_push      (u_dut.u_wr1.u_ids.free_push),
+      .i_free_push_ready(u_dut.u_wr1.u_ids.free_push_ready),
+      .i_free_push_id   (u_dut.u_wr1.u_ids.free_push_id),
+      .i_free_count     (u_dut.u_wr1.u_ids.free_count),
+      .i_free_rd_ptr    (u_dut.u_wr1.u_ids.u_free.g_flops.rd_ptr_r),
+      .i_free_wr_ptr    (u_dut.u_wr1.u_ids.u_free.g_flops.wr_ptr_r),
+      .i_free_mem       (u_dut.u_wr1.u_ids.u_free.g_flops.mem_r),
+      .i_init_done      (u_dut.u_wr1.u_ids.init_done_r),
+      .i_init_id        (u_dut.u_wr1.u_ids.init_id_r),
       .i_left           (u_dut.u_wr1.left_r),
       .i_bready_r       (u_dut.u_wr1.bready_r),
       .i_aw_out_valid   (u_dut.u_wr1.u_aw_skid.out_valid_r),

@@ -244,9 +244,9 @@ module msm_rde_port_formal
                                     && popped_r[head_id] == lines_r[head_id] - 1'b1);
 
   // the free count is the pool size less the ids handed out
-  assign ok_free_count = u_dut.init_done_r
-      ? 32'(u_dut.free_count) + 32'(issued_count) == IDS
-      : issued_r == '0 && 32'(u_dut.free_count) == 32'(u_dut.init_id_r);
+  assign ok_free_count = u_dut.u_ids.init_done_r
+      ? 32'(u_dut.u_ids.free_count) + 32'(issued_count) == IDS
+      : issued_r == '0 && 32'(u_dut.u_ids.free_count) == 32'(u_dut.u_ids.init_id_r);
 
   // an id whose RLAST was taken returns within RETURN_BOUND cycles of landing-buffer ready
   always_comb begin
@@ -265,7 +265,7 @@ module msm_rde_port_formal
 
   // no beat is dropped between the bus and the queue, and no id between the queue and the list
   assign ok_no_loss = (!u_dut.r1_valid_r || u_dut.q_push_ready)
-      && (!u_dut.free_push || u_dut.free_push_ready);
+      && (!u_dut.u_ids.free_push || u_dut.u_ids.free_push_ready);
 
   f_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_alloc_free);
@@ -322,9 +322,9 @@ module msm_rde_port_formal
   beat_word_t q_word[Q_DEPTH];
   logic [Q_DEPTH-1:0] q_live;
 
-  assign free_rd_ptr      = u_dut.u_free.g_flops.rd_ptr_r;
-  assign free_wr_ptr      = u_dut.u_free.g_flops.wr_ptr_r;
-  assign free_cnt         = u_dut.u_free.g_flops.count_r;
+  assign free_rd_ptr      = u_dut.u_ids.u_free.g_flops.rd_ptr_r;
+  assign free_wr_ptr      = u_dut.u_ids.u_free.g_flops.wr_ptr_r;
+  assign free_cnt         = u_dut.u_ids.u_free.g_flops.count_r;
   assign q_rd_ptr         = u_dut.u_beat_q.g_flops.rd_ptr_r;
   assign q_wr_ptr         = u_dut.u_beat_q.g_flops.wr_ptr_r;
   assign q_cnt            = u_dut.u_beat_q.g_flops.count_r;
@@ -348,7 +348,7 @@ module msm_rde_port_formal
       && q_cnt <= Q_CNT_W'(Q_DEPTH) && q_wr_ptr == q_rd_ptr + Q_PTR_W'(q_cnt)
       && 32'(q_cnt) + 32'(u_dut.r1_valid_r) <= 3
       && (!u_dut.rready_r || 32'(q_cnt) + 32'(u_dut.r1_valid_r) <= 2)
-      && (u_dut.init_done_r || (issued_r == '0 && free_rd_ptr == '0 && !skid_out_valid
+      && (u_dut.u_ids.init_done_r || (issued_r == '0 && free_rd_ptr == '0 && !skid_out_valid
                                 && !skid_spare_valid && !u_dut.r1_valid_r && q_cnt == '0
                                 && !u_dut.out_valid_r && !expect_valid_r))
       && (!expect_valid_r || u_dut.out_valid_r);
@@ -369,7 +369,7 @@ module msm_rde_port_formal
       listed = 0;
       for (int entry = 0; entry < IDS; entry++) begin
         if (ID_W'(entry - 32'(free_rd_ptr)) < free_cnt
-            && u_dut.u_free.g_flops.mem_r[entry] == ID_W'(id)) begin
+            && u_dut.u_ids.u_free.g_flops.mem_r[entry] == ID_W'(id)) begin
           listed++;
         end
       end
@@ -409,8 +409,8 @@ module msm_rde_port_formal
         end
       end
 
-      if (u_dut.init_done_r ? listed != 32'(!issued_r[id])
-                            : listed != 32'(id < 32'(u_dut.init_id_r))) begin
+      if (u_dut.u_ids.init_done_r ? listed != 32'(!issued_r[id])
+                            : listed != 32'(id < 32'(u_dut.u_ids.init_id_r))) begin
         ok_h_ids = 1'b0;
       end
       if (!issued_r[id]) begin

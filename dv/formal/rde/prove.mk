@@ -2,7 +2,7 @@
 # engine's two write sides together at four ids each, with their bounded return
 RDE_TASKS := pool cover wpool wcover wpair wpcover wlive wlcover
 PROVE_TASKS += $(addprefix rde.,$(RDE_TASKS))
-PROVE_RDE_SOURCES := rtl/msm_rde.sv rtl/msm_rde_port.sv rtl/msm_rde_wr.sv rtl/common/msm_fifo.sv \
+PROVE_RDE_SOURCES := rtl/msm_rde.sv rtl/msm_rde_ids.sv rtl/msm_rde_port.sv rtl/msm_rde_wr.sv rtl/common/msm_fifo.sv \
                      rtl/common/msm_skid.sv rtl/common/msm_ram_1r1w.sv $(wildcard $(PROVE_DIR)/rde/*)
 
 # one step per task, as for prove-landing
@@ -19,8 +19,8 @@ $(PROVE_RDE_STEPS): prove-rde-%: $(PROVE_RDE_SOURCES)
 # the bounded run of the same properties gives the failing trace
 prove-rde-fault:
 	$(PROVE_DIR)/plant_fault.sh $(PROVE_ABS)/fault/rde rde bmc rtl/msm_rde_port.sv \
-	  'assign free_push    = !init_done_r || (q_pop && q_head.last);' \
-	  'assign free_push    = !init_done_r || q_pop;'
+	  'assign id_return = q_pop && q_head.last;' \
+	  'assign id_return = q_pop;'
 
 # Planted write-id faults, each in its own copy:
 #   one write side: a response puts back the id at the head of the free list, not its
@@ -30,12 +30,12 @@ prove-rde-fault:
 #   bounded return: a burst under way waits for a free id before its later beats, so its
 #   own id comes back late although no safety property fails
 prove-rde-wr-fault:
-	$(PROVE_DIR)/plant_fault.sh $(PROVE_ABS)/fault/rde-wr rde wbmc rtl/msm_rde_wr.sv \
-	  'assign free_push_id = init_done_r ? b_id : init_id_r;' \
-	  'assign free_push_id = init_done_r ? free_id : init_id_r;'
+	$(PROVE_DIR)/plant_fault.sh $(PROVE_ABS)/fault/rde-wr rde wbmc rtl/msm_rde_ids.sv \
+	  'assign free_push_id = init_done_r ? i_ret_id : init_id_r;' \
+	  'assign free_push_id = init_done_r ? o_free_id : init_id_r;'
 	$(PROVE_DIR)/plant_fault.sh $(PROVE_ABS)/fault/rde-pair rde wpbmc rtl/msm_rde.sv \
 	  '.m_axi_bid    (m_axi1_bid),' \
 	  '.m_axi_bid    (m_axi0_bid),'
 	$(PROVE_DIR)/plant_fault.sh $(PROVE_ABS)/fault/rde-live rde wlbmc rtl/msm_rde_wr.sv \
-	  'assign o_wr_ready = first ? init_done_r && free_valid && aw_ready && w_ready : w_ready;' \
-	  'assign o_wr_ready = first ? init_done_r && free_valid && aw_ready && w_ready : w_ready && free_valid;'
+	  'assign o_wr_ready = first ? init_done && free_valid && aw_ready && w_ready : w_ready;' \
+	  'assign o_wr_ready = first ? init_done && free_valid && aw_ready && w_ready : w_ready && free_valid;'

@@ -62,13 +62,13 @@ wlbmc: abc bmc3
 wlcover: smtbmc yices
 
 [script]
-read: read_slang msm_pkg.sv msm_fifo.sv msm_ram_1r1w.sv msm_skid.sv msm_rde_port.sv msm_rde_port_formal.sv --top msm_rde_port_formal
+read: read_slang msm_pkg.sv msm_fifo.sv msm_ram_1r1w.sv msm_skid.sv msm_rde_ids.sv msm_rde_port.sv msm_rde_port_formal.sv --top msm_rde_port_formal
 read: prep -top msm_rde_port_formal
-write: read_slang msm_pkg.sv msm_fifo.sv msm_ram_1r1w.sv msm_skid.sv msm_rde_wr.sv msm_rde_wr_check.sv msm_rde_wr_formal.sv --top msm_rde_wr_formal
+write: read_slang msm_pkg.sv msm_fifo.sv msm_ram_1r1w.sv msm_skid.sv msm_rde_ids.sv msm_rde_wr.sv msm_rde_wr_check.sv msm_rde_wr_formal.sv --top msm_rde_wr_formal
 write: prep -top msm_rde_wr_formal
 write: chformal -assert -remove c:*f_own
-pair: read_slang msm_pkg.sv msm_fifo.sv msm_ram_1r1w.sv msm_skid.sv msm_rde_port.sv msm_rde_wr.sv msm_rde.sv msm_rde_wr_check.sv msm_rde_pair_formal.sv --top msm_rde_pair_formal
-live: read_slang -G LIVE=1 -G BURST_LIMIT=4 -G AGE_BOUND=13 -G QUIET_BOUND=9 msm_pkg.sv msm_fifo.sv msm_ram_1r1w.sv msm_skid.sv msm_rde_port.sv msm_rde_wr.sv msm_rde.sv msm_rde_wr_check.sv msm_rde_pair_formal.sv --top msm_rde_pair_formal
+pair: read_slang msm_pkg.sv msm_fifo.sv msm_ram_1r1w.sv msm_skid.sv msm_rde_ids.sv msm_rde_port.sv msm_rde_wr.sv msm_rde.sv msm_rde_wr_check.sv msm_rde_pair_formal.sv --top msm_rde_pair_formal
+live: read_slang -G LIVE=1 -G BURST_LIMIT=4 -G AGE_BOUND=13 -G QUIET_BOUND=9 msm_pkg.sv msm_fifo.sv msm_ram_1r1w.sv msm_skid.sv msm_rde_ids.sv msm_rde_port.sv msm_rde_wr.sv msm_rde.sv msm_rde_wr_check.sv msm_rde_pair_formal.sv --top msm_rde_pair_formal
 pair: prep -top msm_rde_pair_formal
 pair: chformal -assert -remove c:*f_own
 live: prep -top msm_rde_pair_formal
@@ -86,6 +86,7 @@ opt_clean
 ../../../rtl/common/msm_fifo.sv
 ../../../rtl/common/msm_ram_1r1w.sv
 ../../../rtl/common/msm_skid.sv
+../../../rtl/msm_rde_ids.sv
 ../../../rtl/msm_rde_port.sv
 ../../../rtl/msm_rde_wr.sv
 ../../../rtl/msm_rde.sv
