@@ -1427,6 +1427,15 @@ in proportion to each unit's lines. The second set (``m31`` to ``m60``, and
 the units the first set left thin. Rows ``m62`` to ``m64`` are restored rows,
 not draws, and ``p01`` to ``p04`` are the planted proof faults.
 
+Each row also holds a context, a hash of the two nearest lines of code above
+and below its line, with comments and spacing left out. The runner plants a
+row only where its old text and its context both match, exactly once in the
+file, and otherwise reports the row as not applicable, which leaves it open.
+The line number is only reported. The draw records the context at the drawn
+revision, and ``scripts/mutants.py context --only <id>`` records it again for
+a row moved by hand onto the line that now does its job. ``make mutants-dry``
+plants every row in this way without building anything.
+
 ``make mutants`` runs every row, in CI as well, and ends with the number of
 rows killed, proved equivalent, waived and open. A row of the top-level tests
 runs them in the event-driven simulator, the test that killed it last time
@@ -1556,11 +1565,40 @@ their new line numbers. ``m30``'s text also stands on the reset line of the
 same register, where the runner found it first after the lines moved. Placed
 there, it survived the first CI run of the whole table on the integrated
 RTL, so its line number now names the job start's copy, on which it was
-drawn, and there ``memory_mode`` kills it. The runner trusts a row's line
-number whenever the old text stands on that line, so a row whose text occurs
-more than once can land on the wrong copy when lines move. A check of every
-row's surrounding lines against the release 1.0 RTL found no other such
-row.
+drawn, and there ``memory_mode`` kills it. The runner then trusted a row's
+line number whenever the old text stood on that line, so a row whose text
+occurs more than once could land on the wrong copy when lines moved. A check
+of every row's surrounding lines against the release 1.0 RTL found no other
+such row. The runner now checks each row's context instead.
+
+Rows moved by the shared modules
+--------------------------------
+
+The compressor tree, the FP32 operand fields and the read engine's ID free
+list became shared modules (``msm_csa_tree``, ``msm_fp32_operand`` and
+``msm_rde_ids``). Eight rows follow their lines with the same fault.
+
+- ``m61`` drops the remainder term of the level count, which now lies in
+  ``rtl/common/msm_csa_tree.sv``, so the fault reaches the job intake and
+  the row locate as well as the multiplier.
+- ``m31`` inverts the compare that finds every ID home, now in
+  ``msm_rde_ids``, so the fault reaches the write sides as well as the read
+  ports.
+- ``p01`` returns an ID on every beat through the read port's
+  ``id_return``, which the shared free list takes.
+- ``p08`` adds ``&& free_valid`` to the same ready, whose init flag is now
+  the free list's output (``init_done``).
+- ``m29``, ``m37``, ``m48`` and ``m66`` keep their text at new line numbers.
+
+On the moved lines, ``scripts/mutants.py run --only m37 m61 m66 p01 p08``
+killed every row with the test its row names, and ``m31``, planted by the
+runner into a copy built by the Verilator testbench, fails ``registers`` at
+seed 1. ``m29`` and ``m48`` did not run again, because only their line
+numbers changed. The proofs of ``m58`` and ``m77`` read the new modules and
+still pass (``scripts/mutants.py eqy --only m58 m77``).
+
+When the context column was filled, 39 rows whose lines had moved in earlier
+changes took the line number of their text's only copy in the file.
 
 Equivalent rows
 ---------------

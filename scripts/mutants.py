@@ -3,13 +3,15 @@
 
 draw  picks candidate lines with shuf on a fixed seed and writes the table (with --since, only
       the lines added or changed since a base revision)
-dry   applies every row to its own copy of the tree and checks the old text
+dry   applies every row to its own copy of the tree and checks the old text and its context
+context  records the context of rows whose old text stands at their line
 run   applies every row and runs its target, or its proof where it has one, and prints the
       counts (--record fills the result column)
 eqy   proves the rows that have dv/mutants/eqy/<id>.eqy or <id>.sby equivalent to the design
 """
 
 import argparse
+import hashlib
 import os
 import re
 import shutil
@@ -27,7 +29,11 @@ LOGS = BUILD / "logs"
 WAIVERS = ROOT / "dv/mutants/waivers.tsv"
 EQY_DIR = ROOT / "dv/mutants/eqy"
 COPY = ["rtl", "dv", "sw", "scripts", "tools", "syn", "Makefile"]
-COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "target", "ci", "old", "new", "result", "test"]
+COLUMNS = ["id", "unit", "file", "line", "context", "kind", "operator", "target", "ci", "old", "new", "result",
+           "test"]
+# a row's context is a hash of the nearest lines of code on either side of its line
+CONTEXT_LINES = 2
+CONTEXT_DIGITS = 8
 SEED = "msm-mutants"
 # the copies build under their own build/, so no make variable of the caller reaches them
 CLEAN_ENV = {key: value for key, value in os.environ.items()
@@ -43,7 +49,7 @@ UNITS = [
     ("landing", r"msm_landing\w*", "test-landing", True),
     ("onchip", r"msm_(onchip|secded)\w*", "onchip-test", True),
     ("sched", r"msm_sched\w*", "sched-test", True),
-    ("fpu", r"msm_fp32_(add|mul)", "fpu-test", True),
+    ("fpu", r"msm_fp32_(add|mul|operand)|msm_csa_tree", "fpu-test", True),
     ("frontend", r"msm_(frontend|fe_\w+|row_locate)", "test-sim-all", True),
     ("regs", r"msm_regs\w*", "test-sim-all", True),
     ("placement", r"msm_placement", "test-sim-all", True),
@@ -109,6 +115,34 @@ def assignment_split(code):
                 continue
             return pos + 1
     return -1
+
+
+def fingerprint(lines, index):
+    """Context of lines[index]: CONTEXT_LINES lines of code above and below it, comments and
+    spacing left out, hashed to CONTEXT_DIGITS hex digits."""
+    def code(line):
+        return " ".join(strip_comment(line).split())
+    above = [code(line) for line in reversed(lines[:index]) if code(line)][:CONTEXT_LINES]
+    below = [code(line) for line in lines[index + 1:] if code(line)][:CONTEXT_LINES]
+    text = "\n".join(list(reversed(above)) + ["@"] + below)
+    return hashlib.sha1(text.encode()).hexdigest()[:CONTEXT_DIGITS]
+
+
+def locate(row, lines):
+    """Line number of the row's old text in lines, where its context also matches, or ValueError.
+
+    The line number alone is not trusted: a text that stands more than once in its file could
+    land on a wrong copy once lines move, so a row applies only where both match, exactly once.
+    """
+    if not row.get("context"):
+        raise ValueError("not applicable: the row has no context")
+    matches = [index + 1 for index, line in enumerate(lines)
+               if strip_comment(line).strip() == row["old"] and fingerprint(lines, index) == row["context"]]
+    if len(matches) != 1:
+        texts = sum(strip_comment(line).strip() == row["old"] for line in lines)
+        raise ValueError(f"not applicable: old text and context match {len(matches)} times in "
+                         f"{row['file']} (old text alone {texts} times)")
+    return matches[0]
 
 
 def candidates(text):
@@ -352,7 +386,8 @@ def draw(args):
             found = mutate(code, start)
             if found and found[0] in CONDITION_OPERATORS:
                 kind = "control"
-            pool[f"{rel}:{number}"] = (unit, target, in_ci, code, found, kind)
+            pool[f"{rel}:{number}"] = (unit, target, in_ci, code, found, kind,
+                                       fingerprint(text.splitlines(), number - 1))
             counts[unit] = counts.get(unit, 0) + 1
     BUILD.mkdir(parents=True, exist_ok=True)
     (BUILD / "candidates.txt").write_text("\n".join(pool) + "\n")
@@ -368,14 +403,14 @@ def draw(args):
     left = quotas(counts, args.count, fixed)
     rows = list(existing)
     for key in order:
-        unit, target, in_ci, code, found, kind = pool[key]
+        unit, target, in_ci, code, found, kind, context = pool[key]
         rel, number = key.split(":")
         if not found or left[(unit, kind)] == 0 or (rel, number) in taken:
             continue
         left[(unit, kind)] -= 1
         drawn = [int(row["id"][1:]) for row in rows if re.fullmatch(r"m\d+", row["id"])]
         rows.append({"id": f"m{max(drawn, default=0) + 1:02d}", "unit": unit, "file": rel, "line": number,
-                     "kind": kind, "operator": found[0], "target": target,
+                     "context": context, "kind": kind, "operator": found[0], "target": target,
                      "ci": "yes" if in_ci else "no", "old": code, "new": found[1], "result": ""})
     if any(left.values()):
         sys.exit(f"mutants: quotas not filled: {[key for key, value in left.items() if value]}")
@@ -397,6 +432,9 @@ def draw(args):
         "# The shuffled list is walked in order. A line is skipped when its unit and kind are full or no",
         "# operator changes it, and otherwise takes the first operator that does, in this order:",
         "# " + "; ".join(name for name, _ in OPERATORS) + ".",
+        "# The context column is a hash of the two nearest lines of code above and below the row's line,",
+        "# comments and spacing left out, taken at the draw. A row applies only where its old text and its",
+        "# context both match, exactly once, and otherwise fails as not applicable.",
         "# A row with ci=no is held out of CI and counts as open. A row leaves only if it does not build",
         "# or its logic is gone; a row whose line moves keeps its fault on the line that now does that job.",
     ]
@@ -422,14 +460,11 @@ def plant(row, copy, names=COPY):
     """Copy the tree to copy and plant the row; returns a note or raises ValueError."""
     make_copy(copy, names)
     path = copy / row["file"]
+    if not path.exists():
+        raise ValueError(f"not applicable: no file {row['file']}")
     lines = path.read_text().splitlines(keepends=True)
-    number = int(row["line"])
-    note = "at its line"
-    if number > len(lines) or strip_comment(lines[number - 1]).strip() != row["old"]:
-        matches = [index + 1 for index, line in enumerate(lines) if strip_comment(line).strip() == row["old"]]
-        if len(matches) != 1:
-            raise ValueError(f"old text not at {row['file']}:{number}, {len(matches)} matches elsewhere")
-        number, note = matches[0], f"moved to line {matches[0]}"
+    number = locate(row, lines)
+    note = "at its line" if str(number) == row["line"] else f"moved to line {number}"
     line = lines[number - 1]
     lines[number - 1] = line.replace(row["old"], row["new"], 1)
     if lines[number - 1] == line:
@@ -499,7 +534,7 @@ def run_mutant(row, copy, timeout, build_jobs):
         try:
             plant(row, copy)
         except ValueError as error:
-            return "line gone", str(error), ""
+            return "not applicable", str(error), ""
         target = STOP_TARGETS.get(row["target"], row["target"])
         result, detail, killer = run_target(copy, target, timeout, LOGS / f"{row['id']}.log", build_jobs,
                                             row.get("test", ""))
@@ -530,7 +565,7 @@ def prove_equivalent(row, work, timeout):
     try:
         plant(row, work / "gate", ["rtl"])
     except ValueError as error:
-        return "line gone", str(error)
+        return "not applicable", str(error)
     tool = config.suffix[1:]
     log_path = work.parent / f"{row['id']}.{tool}.log"
     start = time.monotonic()
@@ -562,6 +597,29 @@ def prove(args):
         print(f"{row['id']} {row['file']}:{row['line']} {result} {detail}")
     print(f"mutants-eqy: {len(chosen) - len(failed)} of {len(chosen)} proved equivalent")
     return 1 if failed or not chosen else 0
+
+
+def record_context(args):
+    """Fill the context of the chosen rows, or of every row that has none, from the tree.
+
+    The row's line number names the copy: its old text must stand there.
+    """
+    header, rows = read_table()
+    failures = 0
+    for row in rows:
+        if args.only and row["id"] not in args.only or not args.only and row.get("context"):
+            continue
+        path = ROOT / row["file"]
+        lines = path.read_text().splitlines() if path.exists() else []
+        number = int(row["line"])
+        if number > len(lines) or strip_comment(lines[number - 1]).strip() != row["old"]:
+            print(f"{row['id']} {row['file']}:{number} FAILED: old text not at its line")
+            failures += 1
+            continue
+        row["context"] = fingerprint(lines, number - 1)
+        print(f"{row['id']} {row['file']}:{number} context {row['context']}")
+    write_table(header, rows)
+    return 1 if failures else 0
 
 
 def run(args):
@@ -676,6 +734,8 @@ def main():
     running.add_argument("--record", action="store_true", help="write results into the table")
     running.add_argument("--passed", nargs="*", default=[],
                          help="targets that have just passed unmutated in this tree")
+    context = sub.add_parser("context")
+    context.add_argument("--only", nargs="*", help="record these rows again; by default only rows without one")
     proving = sub.add_parser("eqy")
     proving.add_argument("--timeout", type=int, default=3600, help="wall-clock seconds per proof")
     proving.add_argument("--jobs", type=int, default=1)
@@ -687,6 +747,8 @@ def main():
         return 0
     if args.command == "eqy":
         return prove(args)
+    if args.command == "context":
+        return record_context(args)
     return run(args)
 
 

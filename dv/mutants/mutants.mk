@@ -18,6 +18,6 @@ mutants:
 mutants-eqy:
 	$(MUTANTS) eqy --timeout $(MUT_TIMEOUT) --jobs $(MUT_JOBS)
 
-# plants every row and checks its old text, without building or running anything
+# plants every row where its old text and context match exactly once, without building or running anything
 mutants-dry:
 	$(MUTANTS) dry
