@@ -109,7 +109,9 @@ the next while the previous one drains. For the job on offer it checks ``T``
 and ``B``. Unless ``T`` is outside 1 to 256 or ``B`` is 0, it then reads the
 whole table list into one half of the table-descriptor RAM and looks up the
 meta of every listed table in the job's copy. Only then does it take the job and send the job record to the output stage, either with
-``vectors = B * T`` or with the abort cause. If the offer is withdrawn first
+``vectors = B * T`` or with the abort cause. The product is kept in
+carry-save form from a tree of 3:2 compressors (``msm_csa_tree``), and its
+final add is made in a later cycle. If the offer is withdrawn first
 (stop or enable low), the front end waits for the list beats it has asked
 for and for their lookups, discards them and leaves the job in the ring. No
 list read starts while the offer is withdrawn. When the offer returns, the
@@ -183,7 +185,9 @@ up to two indices per cycle against the 16 range bounds and computes tier,
 line, line count and format in a seven-stage pipeline (``msm_row_locate``):
 the compares, the range select, the offset within the range, the 32 by 16
 multiply and the base add reduced to carry-save form, the low half of the
-line address, its high half and the address checks. It tags each row with its bag
+line address, its high half and the address checks. The 16 partial products
+and the base are reduced by the same compressor tree as the job's vector
+count (``msm_csa_tree``). It tags each row with its bag
 slot, its ordinal on its tier and a last-on-tier flag. To know the flag, the
 most recent row of each tier is held back one step. At most one row per tier
 leaves per cycle, each tier in index order. Bag boundaries cost no cycle and
@@ -277,7 +281,8 @@ The read engine turns each fresh row into one AR burst of ``lines`` beats on
 the row's port. Requests enter through a skid buffer and reach their port a
 cycle after they are taken, so the request ready comes from a flop and not
 from the port that the request names. Each port keeps a 128-entry ID free
-list. An ID maps to the row's landing slot and first ring line and is freed
+list (``msm_rde_ids``), which a counter fills with every ID after reset. The
+port takes no request until the list is full. An ID maps to the row's landing slot and first ring line and is freed
 at RLAST, which also pulses ``o_id_ret`` for the scheduler. Responses are
 accepted out of order across IDs. Each beat goes to the landing buffer with
 its slot and ring line, and RREADY follows the landing buffer's ready through
@@ -358,8 +363,11 @@ The reducer has 64 FP32 lanes. Its pipeline is format unpack, INT8 dequantize
 (exact multiply, rounded add), weight multiply (two stages), and the
 accumulate add (three stages) into partial ``ord mod 4`` of the bag. The
 first stage of the multiply reduces the 24 partial products to carry-save
-form, and the second does the carry-propagate add, normalization and
-rounding, so the two stages have similar depth. Each
+form in the front end's compressor tree (``msm_csa_tree``), and
+the second does the carry-propagate add, normalization and rounding, so the
+two stages have similar depth. The multiplier and the optimizer's divider
+take each operand's exponent, significand and NaN, infinity and zero flags
+from one shared module (``msm_fp32_operand``). Each
 input beat carries two lines, so BF16 and FP16 rows fill 64 lanes a cycle and
 FP32 rows 32. INT8 rows are staged until their last line, which holds the
 scale and bias, has arrived. Because the four partials of a bag are updated
@@ -528,7 +536,8 @@ Read engine, scheduler and tier
 -------------------------------
 
 Each table port of the read engine has a write side (``msm_rde_wr``): a
-64-entry ID free list, an AW queue, a W queue in AW order, and the burst's
+64-entry ID free list of the same module as the read side's, which takes
+each ID back with its response, an AW queue, a W queue in AW order, and the burst's
 log information stored per ID and returned with its response. The beats of
 one burst follow each other on the engine's single write input, which is
 steered to the port named by the burst's first beat. The scheduler issues

@@ -332,14 +332,7 @@ be.
   mean would avoid them, but changes the method of every unit.
 - `msm_frontend` (928 lines, most of them wiring and declarations) and
   `msm_onchip` (826 lines with its assertions) are past the size at which a
-  module is usually split. The carry-save compressor tree (the loop of 3:2
-  compressors over the partial-product rows, and the constant function
-  `tree_levels` that counts its levels) is written out three times, in
-  `msm_fp32_mul`, `msm_row_locate` and `msm_fe_job`, where one module in
-  `rtl/common` taking the rows and returning the sum and carry would serve
-  all three. It was left as it is because the change would touch the
-  reducer, merger, optimizer and front end after their layouts and
-  equivalence checks.
+  module is usually split.
 - A tier line whose word turns uncorrectable between the target row's read
   (which would have skipped the row) and its write-back loses the row's
   bytes in that word when the row covers the word only in part: the
@@ -406,6 +399,20 @@ These limit the rate, the timing margin or the area. None changes a result or an
 
 These are checks that were not run, were run with less reach than the design needs, or rest on a sample or an assumption.
 
+- The carry-save compressor tree, the FP32 operand fields and the read
+  engine's ID free list became shared modules (`msm_csa_tree`,
+  `msm_fp32_operand`, `msm_rde_ids`) after the release checks above. On
+  that change, lint, elaboration, the unit tests of the FP lanes, front end,
+  read engine, reducer and optimizer, the proofs of the read engine and the
+  merger, `optim.pair`, the read engine's planted faults, the mutant dry run
+  and eleven top-level tests at seed 1 passed. Each changed module
+  synthesized alone gives the same area, cells and worst paths as before,
+  and the equivalence checker proved the previous RTL of the multiplier,
+  divider, row locate, job intake and write side equal to the netlist of
+  the new RTL, which it proved equal to the new RTL in turn. The same check
+  of the read port found no answer within 30 minutes. The layout, the
+  full-size synthesis, coverage, the event-driven simulator's tests and the
+  full mutant run have not run on the change.
 - The layout is unit by unit (see Measured results), so no routed whole
   block exists. The wires between units, the block's clock tree above the
   units and its pin placement are not laid out, and the skew between units
