@@ -5,6 +5,8 @@ rtl/common/msm_fifo.sv
 rtl/common/msm_ram_sp.sv
 rtl/common/msm_ram_1r1w.sv
 rtl/common/msm_lead_zeros.sv
+rtl/common/msm_csa_tree.sv
+rtl/common/msm_fp32_operand.sv
 rtl/msm_fp32_add.sv
 rtl/msm_fp32_mul.sv
 rtl/msm_fp_unpack.sv
@@ -39,6 +41,7 @@ rtl/msm_fe_pl_select.sv
 rtl/msm_frontend.sv
 rtl/msm_sched_hist.sv
 rtl/msm_sched.sv
+rtl/msm_rde_ids.sv
 rtl/msm_rde_port.sv
 rtl/msm_rde_wr.sv
 rtl/msm_rde.sv
