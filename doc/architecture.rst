@@ -149,8 +149,8 @@ walk wait one cycle for each. Its table lookups take the placement lookup
 port ahead of the bag lookups, so a list of 256 tables holds the bag lookups
 back for at most one cycle per list beat.
 
-The host manager keeps four in-order read streams, one ID each (table list,
-offsets, indices, weights). A stream issues a read only when its buffer has
+The host manager keeps five in-order read streams, one ID each (table list,
+offsets, indices, weights, and the unique rows of backward jobs). A stream issues a read only when its buffer has
 room for the whole response, so ``rready`` stays high and one stream can
 never block another. The port's inputs are registered before they reach
 logic: AR leaves through a skid buffer, so ``arready`` goes no further than
@@ -741,6 +741,9 @@ Budgets
      - about 100 of 128 per port
    * - reducer
      - 64 BF16 elements per cycle, one path's 128 B per cycle
+   * - reducer, 8-bit rows (INT8, E4M3, E5M2)
+     - 64 elements, 64 B per cycle, so 128-element rows run at 0.5 rows per
+       cycle per path (no rate is specified)
    * - merger per bag, ``D`` = 128
      - 8 partial beats per path, 8 output beats in FP32
    * - off-chip reducer wait, all rows off-chip
