@@ -76,6 +76,8 @@ void pack_row(RowFormat format, const std::vector<uint32_t>& values, uint8_t* by
         break;
       }
       case RowFormat::kInt8:
+      case RowFormat::kE4m3:
+      case RowFormat::kE5m2:
         break;
     }
   }
@@ -121,7 +123,10 @@ Target find_target(const MapEntry& entry, uint32_t row, uint32_t tier_lines) {
   } else if (target.line + target.lines > tier_lines) {
     target.causes |= kCauseRowAddr;
   }
-  if (target.range.format == RowFormat::kInt8) target.causes |= kCauseTargetFmt;
+  const RowFormat format = target.range.format;
+  if (format == RowFormat::kInt8 || format == RowFormat::kE4m3 || format == RowFormat::kE5m2) {
+    target.causes |= kCauseTargetFmt;
+  }
   if (target.range.stride < target.lines) target.causes |= kCauseStrideShort;
   return target;
 }
@@ -344,7 +349,7 @@ JobResult ReferenceModel::run_backward(const JobDesc& job_in, const ModelMemorie
 
       const std::vector<uint32_t> g = gradient_sum(terms, dim);
       std::vector<uint32_t> w;
-      element_values(format, dim, target_bytes.data(), w);
+      element_values(format, dim, entry.exp_offset, target_bytes.data(), w);
       const OptimizerStep step = optimizer_step(job.adagrad, w, g, state, job.lr, job.eps);
       if (collect_gradients) {
         record.g = g;

@@ -165,6 +165,31 @@ uint32_t fp32_reciprocal(uint32_t n) {
          static_cast<uint32_t>(mantissa & 0x7FFFFFu);
 }
 
+// the scaled value is built in double, where it is exact, and lands on an FP32
+// normal or zero, so the conversion to float does not round
+static uint32_t fp8_scaled(uint32_t sign, uint32_t significand, int exponent) {
+  const double magnitude = std::ldexp(static_cast<double>(significand), exponent);
+  return (sign << 31) | float_to_bits(static_cast<float>(magnitude));
+}
+
+uint32_t e4m3_to_fp32(uint8_t byte, int32_t exp_offset) {
+  const uint32_t sign = byte >> 7;
+  const uint32_t exponent = (byte >> 3) & 0xFu;
+  const uint32_t mantissa = byte & 0x7u;
+  if (exponent == 0xFu && mantissa == 0x7u) return kCanonicalNan;
+  if (exponent == 0) return fp8_scaled(sign, mantissa, -3 - 6 + exp_offset);
+  return fp8_scaled(sign, 8 + mantissa, static_cast<int>(exponent) - 7 - 3 + exp_offset);
+}
+
+uint32_t e5m2_to_fp32(uint8_t byte, int32_t exp_offset) {
+  const uint32_t sign = byte >> 7;
+  const uint32_t exponent = (byte >> 2) & 0x1Fu;
+  const uint32_t mantissa = byte & 0x3u;
+  if (exponent == 0x1Fu) return mantissa ? kCanonicalNan : (sign << 31) | 0x7F800000u;
+  if (exponent == 0) return fp8_scaled(sign, mantissa, -2 - 14 + exp_offset);
+  return fp8_scaled(sign, 4 + mantissa, static_cast<int>(exponent) - 15 - 2 + exp_offset);
+}
+
 uint32_t int8_dequant(int8_t q, uint16_t scale_fp16, uint16_t bias_fp16) {
   const uint32_t q_fp32 = float_to_bits(static_cast<float>(q));
   const uint32_t scaled = fp32_mul(q_fp32, fp16_to_fp32(scale_fp16));

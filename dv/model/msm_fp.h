@@ -36,4 +36,8 @@ uint32_t int8_dequant(int8_t q, uint16_t scale_fp16, uint16_t bias_fp16);
 
 bool fp32_is_nan(uint32_t bits);
 
+// OFP8 element times 2^exp_offset, exact for offsets -16 to 15
+uint32_t e4m3_to_fp32(uint8_t byte, int32_t exp_offset);
+uint32_t e5m2_to_fp32(uint8_t byte, int32_t exp_offset);
+
 }  // namespace msm

@@ -16,6 +16,9 @@ uint32_t row_bytes(RowFormat format, uint32_t dim) {
       return 2 * dim;
     case RowFormat::kInt8:
       return 4 * ((dim + 3) / 4) + 4;
+    case RowFormat::kE4m3:
+    case RowFormat::kE5m2:
+      return dim;
   }
   return 0;
 }
@@ -74,7 +77,7 @@ RowLookup ReferenceModel::lookup(const MapEntry& entry, uint32_t index) const {
   return row;
 }
 
-void ReferenceModel::element_values(RowFormat format, uint32_t dim, const uint8_t* row,
+void ReferenceModel::element_values(RowFormat format, uint32_t dim, int32_t exp_offset, const uint8_t* row,
                                     std::vector<uint32_t>& values) const {
   values.resize(dim);
   switch (format) {
@@ -103,6 +106,12 @@ void ReferenceModel::element_values(RowFormat format, uint32_t dim, const uint8_
       }
       break;
     }
+    case RowFormat::kE4m3:
+      for (uint32_t e = 0; e < dim; ++e) values[e] = e4m3_to_fp32(row[e], exp_offset);
+      break;
+    case RowFormat::kE5m2:
+      for (uint32_t e = 0; e < dim; ++e) values[e] = e5m2_to_fp32(row[e], exp_offset);
+      break;
   }
 }
 
@@ -156,7 +165,7 @@ std::vector<uint32_t> ReferenceModel::pool_bag(const JobDesc& job, const TableDe
         }
       }
     }
-    element_values(lookup_result.format, dim, row.data(), values);
+    element_values(lookup_result.format, dim, entry.exp_offset, row.data(), values);
     const unsigned accumulator = ordinal[path] % 4;
     ++ordinal[path];
     for (uint32_t e = 0; e < dim; ++e) {

@@ -17,7 +17,11 @@ constexpr unsigned kMaxDim = 256;
 constexpr unsigned kMaxTablesPerJob = 256;
 constexpr unsigned kPageBytes = 4096;
 
-enum class RowFormat : uint8_t { kFp32, kBf16, kFp16, kInt8 };
+enum class RowFormat : uint8_t { kFp32, kBf16, kFp16, kInt8, kE4m3, kE5m2 };
+
+// the exponent offset of a table's FP8 ranges
+constexpr int32_t kMinExpOffset = -16;
+constexpr int32_t kMaxExpOffset = 15;
 enum class PoolMode : uint8_t { kSum, kMean, kWeightedSum, kReserved };
 enum class Tier : uint8_t { kOffChip, kOnChip };
 
@@ -56,6 +60,7 @@ struct Range {
 struct MapEntry {
   uint32_t dim = 0;
   uint32_t count = 0;
+  int32_t exp_offset = 0;
   std::array<Range, kRanges> ranges{};
 };
 
@@ -288,7 +293,7 @@ class ReferenceModel {
                                  const std::vector<uint32_t>& weights,
                                  const ModelMemories& memories, uint32_t& cause,
                                  JobStatistics& stats) const;
-  void element_values(RowFormat format, uint32_t dim, const uint8_t* row,
+  void element_values(RowFormat format, uint32_t dim, int32_t exp_offset, const uint8_t* row,
                       std::vector<uint32_t>& values) const;
 };
 

@@ -113,6 +113,97 @@ void test_reciprocal() {
   }
 }
 
+// OFP8 decode at offsets -16, 0 and 15, one column per offset
+struct Fp8Case {
+  uint8_t byte;
+  uint32_t at_minus_16;
+  uint32_t at_zero;
+  uint32_t at_15;
+};
+
+void check_fp8(uint32_t (*decode)(uint8_t, int32_t), const Fp8Case* cases, size_t count) {
+  for (size_t c = 0; c < count; ++c) {
+    const Fp8Case& item = cases[c];
+    if (decode(item.byte, -16) != item.at_minus_16 || decode(item.byte, 0) != item.at_zero ||
+        decode(item.byte, 15) != item.at_15) {
+      std::printf("  byte 0x%02x\n", item.byte);
+    }
+    CHECK_EQ(decode(item.byte, -16), item.at_minus_16);
+    CHECK_EQ(decode(item.byte, 0), item.at_zero);
+    CHECK_EQ(decode(item.byte, 15), item.at_15);
+  }
+}
+
+void test_fp8_e4m3() {
+  const Fp8Case cases[] = {
+      {0x00, 0x00000000, 0x00000000, 0x00000000},  // +0
+      {0x80, 0x80000000, 0x80000000, 0x80000000},  // -0
+      {0x01, 0x33000000, 0x3B000000, 0x42800000},  // 2^-9, smallest subnormal
+      {0x83, 0xB3C00000, 0xBBC00000, 0xC3400000},  // -3 * 2^-9
+      {0x07, 0x34600000, 0x3C600000, 0x43E00000},  // 7 * 2^-9, largest subnormal
+      {0x08, 0x34800000, 0x3C800000, 0x44000000},  // 2^-6, smallest normal
+      {0x38, 0x37800000, 0x3F800000, 0x47000000},  // 1
+      {0xB5, 0xB7500000, 0xBF500000, 0xC6D00000},  // -1.625 * 2^-1
+      {0x78, 0x3B800000, 0x43800000, 0x4B000000},  // 256, E = 15 is normal
+      {0x7E, 0x3BE00000, 0x43E00000, 0x4B600000},  // 448, largest finite
+      {0xFE, 0xBBE00000, 0xC3E00000, 0xCB600000},  // -448
+      {0x7F, 0x7FC00000, 0x7FC00000, 0x7FC00000},  // NaN
+      {0xFF, 0x7FC00000, 0x7FC00000, 0x7FC00000},  // NaN
+  };
+  check_fp8(msm::e4m3_to_fp32, cases, sizeof cases / sizeof cases[0]);
+}
+
+void test_fp8_e5m2() {
+  const Fp8Case cases[] = {
+      {0x00, 0x00000000, 0x00000000, 0x00000000},  // +0
+      {0x80, 0x80000000, 0x80000000, 0x80000000},  // -0
+      {0x01, 0x2F800000, 0x37800000, 0x3F000000},  // 2^-16, smallest subnormal
+      {0x82, 0xB0000000, 0xB8000000, 0xBF800000},  // -2^-15
+      {0x03, 0x30400000, 0x38400000, 0x3FC00000},  // 3 * 2^-16, largest subnormal
+      {0x04, 0x30800000, 0x38800000, 0x40000000},  // 2^-14, smallest normal
+      {0x3C, 0x37800000, 0x3F800000, 0x47000000},  // 1
+      {0xC9, 0xB9200000, 0xC1200000, 0xC8A00000},  // -10
+      {0x7B, 0x3F600000, 0x47600000, 0x4EE00000},  // 57344, largest finite
+      {0x7C, 0x7F800000, 0x7F800000, 0x7F800000},  // +infinity
+      {0xFC, 0xFF800000, 0xFF800000, 0xFF800000},  // -infinity
+      {0x7D, 0x7FC00000, 0x7FC00000, 0x7FC00000},  // NaN
+      {0x7E, 0x7FC00000, 0x7FC00000, 0x7FC00000},  // NaN
+      {0xFF, 0x7FC00000, 0x7FC00000, 0x7FC00000},  // NaN
+  };
+  check_fp8(msm::e5m2_to_fp32, cases, sizeof cases / sizeof cases[0]);
+}
+
+// every encoding at every offset: positive encodings increase with the byte,
+// the sign bit only negates, and the offset is an exact power of two
+void test_fp8_every_encoding() {
+  for (auto decode : {msm::e4m3_to_fp32, msm::e5m2_to_fp32}) {
+    for (int32_t k = msm::kMinExpOffset; k <= msm::kMaxExpOffset; ++k) {
+      const float scale = std::ldexp(1.0f, k);
+      float previous = -1.0f;
+      for (uint32_t byte = 0; byte < 128; ++byte) {
+        const uint32_t positive = decode(static_cast<uint8_t>(byte), k);
+        const uint32_t negative = decode(static_cast<uint8_t>(byte | 0x80), k);
+        if (msm::fp32_is_nan(positive)) {
+          CHECK_EQ(positive, msm::kCanonicalNan);
+          CHECK_EQ(negative, msm::kCanonicalNan);
+          continue;
+        }
+        CHECK_EQ(negative, positive | 0x80000000u);
+        const float value = msm::bits_to_float(positive);
+        CHECK_EQ(value > previous, true);
+        previous = value;
+        // zero, FP32 normal or infinity, never an FP32 subnormal
+        CHECK_EQ(positive == 0 || (positive & 0x7F800000u) != 0, true);
+        CHECK_EQ(msm::fp32_mul(decode(static_cast<uint8_t>(byte), 0), msm::float_to_bits(scale)), positive);
+      }
+    }
+  }
+  CHECK_EQ(msm::row_bytes(msm::RowFormat::kE4m3, 100), 100u);
+  CHECK_EQ(msm::row_lines(msm::RowFormat::kE5m2, 256), 4u);
+  CHECK_EQ(msm::row_lines(msm::RowFormat::kE4m3, 65), 2u);
+}
+
+
 struct Fixture {
   msm::SparseMemory host;
   msm::SparseMemory offchip;
@@ -145,6 +236,44 @@ struct Fixture {
     host.write(0x1000 + 64 * position, raw, sizeof raw);
   }
 };
+
+// an off-chip E4M3 row and an on-chip E5M2 row of a table with k = -3
+void test_fp8_pooling() {
+  Fixture fixture;
+  msm::MapEntry entry;
+  entry.dim = 3;
+  entry.count = 2;
+  entry.exp_offset = -3;
+  entry.ranges[0] = msm::Range{4, msm::Tier::kOffChip, msm::RowFormat::kE4m3, 1, 0x300};
+  entry.ranges[1] = msm::Range{9, msm::Tier::kOnChip, msm::RowFormat::kE5m2, 1, 20};
+  fixture.model.set_map(0, 3, entry);
+  const uint8_t e4m3_row[3] = {0x38, 0x01, 0x7E};  // 1, 2^-9, 448
+  fixture.offchip.write(0x302 * 64, e4m3_row, 3);
+  uint8_t line[64] = {};
+  line[0] = 0x3C;  // 1
+  line[1] = 0x7C;  // +infinity
+  line[2] = 0x81;  // -2^-16
+  fixture.tier.write_line(22, line, ~0ull);
+  fixture.table(0, 3, msm::PoolMode::kSum);
+  const uint32_t offsets[2] = {0, 2};
+  fixture.host.write(0x10000, offsets, sizeof offsets);
+  const uint32_t indices[2] = {2, 7};
+  fixture.host.write(0x20000, indices, sizeof indices);
+
+  msm::JobDesc job;
+  job.batch = 1;
+  job.tables = 1;
+  job.table_list = 0x1000;
+  const msm::JobResult result = fixture.model.run_job(job, fixture.memories());
+  CHECK_EQ(result.vectors.size(), size_t{1});
+  CHECK_EQ(result.stats.lines_offchip, uint64_t{1});
+  uint32_t pooled[3];
+  std::memcpy(pooled, result.vectors[0].data.data(), sizeof pooled);
+  CHECK_EQ(pooled[0], 0x3E800000u);  // 2^-3 + 2^-3
+  CHECK_EQ(pooled[1], 0x7F800000u);
+  // 56 off chip plus -2^-19 on chip is a tie, which rounds to the even 56
+  CHECK_EQ(pooled[2], 0x42600000u);
+}
 
 void test_partial_order() {
   // rows 1, 2^24, 1, -2^24, 1 sum to 3 with the four-partial order and to 1
@@ -590,6 +719,17 @@ void test_spec_encoding() {
   const msm::MapEntry back = msm::decode_map(msm::encode_map_meta(entry), stage);
   CHECK_EQ(back.ranges[2].base, entry.ranges[2].base);
   CHECK_EQ(back.ranges[2].format == msm::RowFormat::kInt8, true);
+  CHECK_EQ(back.exp_offset, 0);
+  entry.exp_offset = -16;
+  entry.ranges[3] = msm::Range{5, msm::Tier::kOffChip, msm::RowFormat::kE5m2, 1, 0};
+  CHECK_EQ(msm::encode_map_meta(entry), 0x00042010u);
+  CHECK_EQ(msm::encode_map_word(entry)[11], 0x28000000u);
+  entry.exp_offset = -1;
+  CHECK_EQ(msm::encode_map_meta(entry), 0x0007E010u);
+  CHECK_EQ(msm::decode_map(0x0007E010u, stage).exp_offset, -1);
+  CHECK_EQ(msm::decode_map(0x00042010u, stage).exp_offset, -16);
+  CHECK_EQ(msm::decode_map(0x0003C010u, stage).exp_offset, 15);
+  CHECK_EQ(msm::decode_map(0x0003C010u, msm::encode_map_word(entry)).ranges[3].format == msm::RowFormat::kE5m2, true);
 
   const msm::LogEntry log = msm::decode_log(0x00012305, 0xBEEF0010);
   CHECK_EQ(log.table, 5u);
@@ -682,6 +822,67 @@ void test_register_model() {
 
 // an owned window that wraps past entry 63: entries below RING_CONS mod 64
 // are owned, and a copy named only there is in use
+void test_register_fp8_map() {
+  msm::ReferenceModel model;
+  msm::RegisterModel regs(model);
+  std::optional<uint32_t> data;
+  // exp_offset -16 and 15 read back from MAP_META, and bits above 18 are not held
+  CHECK_EQ(regs.write(msm::reg::kMapMeta, 0xFFF80000u | (16u << 14) | (64 << 5) | 2, 0xF), msm::reg::kOkay);
+  CHECK_EQ(regs.read(msm::reg::kMapMeta, data), msm::reg::kOkay);
+  CHECK_EQ(*data, 0x00040802u);
+
+  // range 1 of 2 with fmt 6, then 7: refused, the entry unchanged
+  msm::MapEntry entry;
+  entry.dim = 64;
+  entry.count = 2;
+  entry.exp_offset = -16;
+  entry.ranges[0] = msm::Range{9, msm::Tier::kOffChip, msm::RowFormat::kE4m3, 1, 0x40};
+  entry.ranges[1] = msm::Range{19, msm::Tier::kOnChip, static_cast<msm::RowFormat>(6), 1, 0};
+  auto stage = [&](const msm::MapEntry& staged) {
+    const auto words = msm::encode_map_word(staged);
+    for (unsigned w = 0; w < msm::reg::kStageWords; ++w) {
+      CHECK_EQ(regs.write(msm::reg::kMapStage + 4 * w, words[w], 0xF), msm::reg::kOkay);
+    }
+    CHECK_EQ(regs.write(msm::reg::kMapMeta, msm::encode_map_meta(staged), 0xF), msm::reg::kOkay);
+  };
+  stage(entry);
+  CHECK_EQ(regs.write(msm::reg::kMapCmd, 4 | msm::reg::kMapCmdWrite, 0xF), msm::reg::kSlvErr);
+  CHECK_EQ(model.map(0, 4).dim, 0u);
+  CHECK_EQ(regs.read(msm::reg::kMapCmd, data), msm::reg::kOkay);
+  CHECK_EQ(*data, 0u);
+  entry.ranges[1].format = static_cast<msm::RowFormat>(7);
+  stage(entry);
+  CHECK_EQ(regs.write(msm::reg::kMapCmd, 4 | msm::reg::kMapCmdWrite, 0xF), msm::reg::kSlvErr);
+  CHECK_EQ(model.map(0, 4).dim, 0u);
+
+  // fmt 7 at or above count is not checked
+  entry.count = 1;
+  stage(entry);
+  CHECK_EQ(regs.write(msm::reg::kMapCmd, 4 | msm::reg::kMapCmdWrite, 0xF), msm::reg::kOkay);
+  CHECK_EQ(model.map(0, 4).dim, 64u);
+  CHECK_EQ(model.map(0, 4).exp_offset, -16);
+  CHECK_EQ(model.map(0, 4).ranges[0].format == msm::RowFormat::kE4m3, true);
+
+  // E5M2 at k = 15 into the other copy, then both read back
+  entry.count = 2;
+  entry.exp_offset = 15;
+  entry.ranges[1].format = msm::RowFormat::kE5m2;
+  stage(entry);
+  CHECK_EQ(regs.write(msm::reg::kMapCmd, 4 | (1u << 8) | msm::reg::kMapCmdWrite, 0xF), msm::reg::kOkay);
+  CHECK_EQ(regs.write(msm::reg::kMapCmd, 4, 0xF), msm::reg::kOkay);
+  CHECK_EQ(regs.read(msm::reg::kMapMeta, data), msm::reg::kOkay);
+  CHECK_EQ(*data, 0x00040801u);
+  CHECK_EQ(regs.write(msm::reg::kMapCmd, 4 | (1u << 8), 0xF), msm::reg::kOkay);
+  CHECK_EQ(regs.read(msm::reg::kMapMeta, data), msm::reg::kOkay);
+  CHECK_EQ(*data, 0x0003C802u);
+  CHECK_EQ(regs.read(msm::reg::kMapStage + 4 * 5, data), msm::reg::kOkay);
+  CHECK_EQ(*data, 0x2C000000u);
+  // a table never committed reads meta 0
+  CHECK_EQ(regs.write(msm::reg::kMapCmd, 5 | (1u << 8), 0xF), msm::reg::kOkay);
+  CHECK_EQ(regs.read(msm::reg::kMapMeta, data), msm::reg::kOkay);
+  CHECK_EQ(*data, 0u);
+}
+
 void test_register_ring_wrap() {
   for (uint32_t consumer : {60u, 124u}) {
     msm::ReferenceModel model;
@@ -737,6 +938,10 @@ void test_register_header() {
   CHECK_EQ(MSM_REG_MAP_META, msm::reg::kMapMeta);
   CHECK_EQ(MSM_MAP_META_COUNT_SHIFT, 0);
   CHECK_EQ(MSM_MAP_META_DIM_SHIFT, 5);
+  CHECK_EQ(MSM_MAP_META_EXP_OFFSET_SHIFT, 14);
+  CHECK_EQ(MSM_MAP_META_EXP_OFFSET_MASK, 0x1Fu << 14);
+  CHECK_EQ(MSM_FMT_E4M3, static_cast<int>(msm::RowFormat::kE4m3));
+  CHECK_EQ(MSM_FMT_E5M2, static_cast<int>(msm::RowFormat::kE5m2));
   CHECK_EQ(MSM_REG_MAP_CMD, msm::reg::kMapCmd);
   CHECK_EQ(MSM_MAP_CMD_WRITE_MASK, msm::reg::kMapCmdWrite);
   CHECK_EQ(MSM_MAP_CMD_BUSY_MASK, msm::reg::kMapCmdBusy);
@@ -1253,6 +1458,32 @@ void test_backward_skip_causes() {
 }
 
 
+// E4M3 and E5M2 targets are skipped as target_fmt, on either tier, and the
+// FP32 row next to them is updated
+void test_backward_fp8_targets() {
+  msm::MapEntry entry;
+  entry.dim = 16;
+  entry.count = 3;
+  entry.exp_offset = 4;
+  entry.ranges[0] = msm::Range{9, msm::Tier::kOffChip, msm::RowFormat::kFp32, 1, 0x4000};
+  entry.ranges[1] = msm::Range{19, msm::Tier::kOffChip, msm::RowFormat::kE4m3, 1, 0x5000};
+  entry.ranges[2] = msm::Range{29, msm::Tier::kOnChip, msm::RowFormat::kE5m2, 1, 100};
+  BackwardFixture fixture(12, entry);
+  fixture.gradient(0, 16, 0x3F800000);
+  fixture.bags({3, 11, 25}, {{0}, {0}, {0}});
+  const msm::JobResult result = fixture.run();
+  CHECK_EQ(result.err, 0u);
+  CHECK_EQ(result.stats.rows_updated, uint64_t{1});
+  CHECK_EQ(result.stats.rows_skipped, uint64_t{2});
+  CHECK_EQ(result.log.size(), size_t{2});
+  for (const auto& log : result.log) {
+    CHECK_EQ(log.cause, uint32_t{msm::kCauseTargetFmt});
+    CHECK_EQ(log.sample == 1 || log.sample == 2, true);
+  }
+  CHECK_EQ(result.writes.size(), size_t{1});
+  CHECK_EQ(result.tier_writes.size(), size_t{0});
+}
+
 // the host lines a backward job may read: offsets[0..U] and the unique rows
 // of every table, U = 0 included, and the references and factors of rows with
 // a valid count only (u1 below has offsets decreasing)
@@ -1304,6 +1535,10 @@ int main() {
   run("fp32_mul", test_fp32_mul);
   run("conversions", test_conversions);
   run("reciprocal", test_reciprocal);
+  run("fp8_e4m3", test_fp8_e4m3);
+  run("fp8_e5m2", test_fp8_e5m2);
+  run("fp8_every_encoding", test_fp8_every_encoding);
+  run("fp8_pooling", test_fp8_pooling);
   run("partial_order", test_partial_order);
   run("two_paths_mean_bf16", test_two_paths_mean_bf16);
   run("errors", test_errors);
@@ -1312,6 +1547,7 @@ int main() {
   run("ecc_poisons_readers", test_ecc_poisons_readers);
   run("spec_encoding", test_spec_encoding);
   run("register_model", test_register_model);
+  run("register_fp8_map", test_register_fp8_map);
   run("register_ring_wrap", test_register_ring_wrap);
   run("register_header", test_register_header);
   run("paper_walk_through", test_paper_walk_through);
@@ -1324,6 +1560,7 @@ int main() {
   run("backward_sgd_writes", test_backward_sgd_writes);
   run("backward_adagrad_state", test_backward_adagrad_state);
   run("backward_skip_causes", test_backward_skip_causes);
+  run("backward_fp8_targets", test_backward_fp8_targets);
   run("backward_read_lines", test_backward_read_lines);
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;

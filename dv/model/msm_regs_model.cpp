@@ -117,7 +117,7 @@ uint8_t RegisterModel::write(uint32_t address, uint32_t data, uint8_t strobe) {
       sched_margin_ = data & 0x7FF;
       return reg::kOkay;
     case reg::kMapMeta:
-      map_meta_ = data & 0x3FFF;
+      map_meta_ = data & 0x7FFFF;
       return reg::kOkay;
     case reg::kMapCmd: {
       const uint32_t command = data & 0x3FF;
@@ -126,6 +126,11 @@ uint8_t RegisterModel::write(uint32_t address, uint32_t data, uint8_t strobe) {
       if (command & reg::kMapCmdWrite) {
         const MapEntry staged = decode_map(map_meta_, stage_);
         if (staged.dim > 256 || staged.count > 16 || copy_in_use(copy)) return reg::kSlvErr;
+        for (unsigned r = 0; r < staged.count; ++r) {
+          if (static_cast<unsigned>(staged.ranges[r].format) > static_cast<unsigned>(RowFormat::kE5m2)) {
+            return reg::kSlvErr;
+          }
+        }
         map_cmd_ = command;
         committed_[copy][table] = true;
         words_[copy][table] = stage_;

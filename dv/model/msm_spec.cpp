@@ -119,7 +119,7 @@ BackwardTableDesc decode_backward_table(const uint8_t* raw) {
 }
 
 uint32_t encode_map_meta(const MapEntry& entry) {
-  return (entry.count & 0x1F) | ((entry.dim & 0x1FF) << 5);
+  return (entry.count & 0x1F) | ((entry.dim & 0x1FF) << 5) | ((static_cast<uint32_t>(entry.exp_offset) & 0x1F) << 14);
 }
 
 std::array<uint32_t, reg::kStageWords> encode_map_word(const MapEntry& entry) {
@@ -130,7 +130,7 @@ std::array<uint32_t, reg::kStageWords> encode_map_word(const MapEntry& entry) {
     words[3 * r + 1] = (range.stride & 0xFFFF) | (static_cast<uint32_t>(range.base & 0xFFFF) << 16);
     words[3 * r + 2] = (static_cast<uint32_t>(range.base >> 16) & 0x3FFFFFF) |
                        (uint32_t{range.tier == Tier::kOnChip} << 26) |
-                       ((static_cast<uint32_t>(range.format) & 3) << 27);
+                       ((static_cast<uint32_t>(range.format) & 7) << 27);
   }
   return words;
 }
@@ -139,13 +139,14 @@ MapEntry decode_map(uint32_t meta, const std::array<uint32_t, reg::kStageWords>&
   MapEntry entry;
   entry.count = meta & 0x1F;
   entry.dim = (meta >> 5) & 0x1FF;
+  entry.exp_offset = static_cast<int32_t>((meta >> 14) & 0x1F) - static_cast<int32_t>((meta >> 14) & 0x10) * 2;
   for (unsigned r = 0; r < kRanges; ++r) {
     Range& range = entry.ranges[r];
     range.last_row = words[3 * r];
     range.stride = words[3 * r + 1] & 0xFFFF;
     range.base = (words[3 * r + 1] >> 16) | (uint64_t{words[3 * r + 2] & 0x3FFFFFF} << 16);
     range.tier = ((words[3 * r + 2] >> 26) & 1) ? Tier::kOnChip : Tier::kOffChip;
-    range.format = static_cast<RowFormat>((words[3 * r + 2] >> 27) & 3);
+    range.format = static_cast<RowFormat>((words[3 * r + 2] >> 27) & 7);
   }
   return entry;
 }
