@@ -880,6 +880,7 @@ Env::Env(uint64_t seed, const std::vector<std::string>& plusargs)
   t.i_rst_n = 0;
   for (const auto& arg : plusargs) {
     if (arg.rfind("+set=", 0) == 0) parse_settings(arg.substr(5));
+    if (arg == "+fp8=0") fp8_draws = false;
     if (arg.rfind("+reset_cycles=", 0) == 0) {
       reset_length = static_cast<uint32_t>(std::strtoul(arg.c_str() + 14, nullptr, 10));
       if (reset_length == 0) error("+reset_cycles must be at least 1");

@@ -494,6 +494,8 @@ class Env {
 
   Vmsm_top& top() { return *top_; }
   Random& random() { return random_; }
+  // the random tests draw FP8 row formats unless +fp8=0 is given
+  bool fp8_draws = true;
   Traffic traffic;
   Reporter reporter;
   msm::ReferenceModel model;

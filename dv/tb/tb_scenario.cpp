@@ -16,7 +16,7 @@ void start(Env& env, uint32_t ctrl) {
 }
 
 msm::MapEntry mixed_table(Workload& work, uint32_t dim, RowFormat format, uint32_t ranges, uint32_t rows_per_range,
-                          bool onchip_first) {
+                          bool onchip_first, int32_t exp_offset) {
   std::vector<RangePlan> plan;
   for (uint32_t r = 0; r < ranges; ++r) {
     RangePlan range;
@@ -25,7 +25,17 @@ msm::MapEntry mixed_table(Workload& work, uint32_t dim, RowFormat format, uint32
     range.tier = ((r % 2) == 0) != onchip_first ? Tier::kOffChip : Tier::kOnChip;
     plan.push_back(range);
   }
-  return work.place(dim, plan);
+  return work.place(dim, plan, exp_offset);
+}
+
+RowFormat random_format(Env& env) {
+  const RowFormat formats[] = {RowFormat::kFp32, RowFormat::kBf16, RowFormat::kFp16,
+                               RowFormat::kInt8, RowFormat::kE4m3, RowFormat::kE5m2};
+  return formats[env.random().below(env.fp8_draws ? 6 : 4)];
+}
+
+int32_t random_exp_offset(Env& env) {
+  return static_cast<int32_t>(env.random().below(32)) + msm::kMinExpOffset;
 }
 
 uint32_t tier_scaled(uint32_t rows) { return kNumBanks >= 16 ? rows : std::max(2u, rows / 3); }
@@ -98,7 +108,8 @@ msm::JobDesc scenario_job(Env& env, Workload& work, const Scenario& scenario, bo
     const uint32_t dim = scenario.dims[t % scenario.dims.size()];
     msm::MapEntry entry = env.model.map(scenario.copy, number);
     if (configure) {
-      entry = mixed_table(work, dim, scenario.format, scenario.ranges, scenario.rows_per_range, t % 2);
+      const int32_t exp_offset = scenario.exp_offsets[t % scenario.exp_offsets.size()];
+      entry = mixed_table(work, dim, scenario.format, scenario.ranges, scenario.rows_per_range, t % 2, exp_offset);
       env.commit_map(scenario.copy, number, entry);
     }
     entries.push_back(entry);
@@ -137,13 +148,14 @@ msm::MapEntry Bench::commit(uint32_t number, const msm::MapEntry& entry, unsigne
   return entry;
 }
 
-msm::MapEntry Bench::place(uint32_t number, uint32_t dim, const std::vector<RangePlan>& plan, unsigned copy) {
-  return commit(number, work.place(dim, plan), copy);
+msm::MapEntry Bench::place(uint32_t number, uint32_t dim, const std::vector<RangePlan>& plan, unsigned copy,
+                           int32_t exp_offset) {
+  return commit(number, work.place(dim, plan, exp_offset), copy);
 }
 
 msm::MapEntry Bench::place_mixed(uint32_t number, uint32_t dim, uint32_t ranges, uint32_t rows_per_range,
-                                 RowFormat format, bool onchip_first, unsigned copy) {
-  return commit(number, mixed_table(work, dim, format, ranges, rows_per_range, onchip_first), copy);
+                                 RowFormat format, bool onchip_first, unsigned copy, int32_t exp_offset) {
+  return commit(number, mixed_table(work, dim, format, ranges, rows_per_range, onchip_first, exp_offset), copy);
 }
 
 msm::JobDesc Bench::job(uint32_t tag, const std::vector<TableUse>& tables, const Bags& bags, JobOptions options) {

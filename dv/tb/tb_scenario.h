@@ -20,7 +20,13 @@ void check_not_taken(Env& env, const JobRecord& job);
 
 // a table with alternating off-chip and on-chip ranges
 msm::MapEntry mixed_table(Workload& work, uint32_t dim, msm::RowFormat format, uint32_t ranges,
-                          uint32_t rows_per_range, bool onchip_first = false);
+                          uint32_t rows_per_range, bool onchip_first = false, int32_t exp_offset = 0);
+
+// a row format of the random tests: one of all six, or of the four older
+// ones when the FP8 draws are turned off (+fp8=0)
+msm::RowFormat random_format(Env& env);
+// a table's exponent offset, -16 to 15
+int32_t random_exp_offset(Env& env);
 
 // rows per range for random tables, smaller at the reduced tier size so that
 // three jobs of on-chip ranges fit in the tier
@@ -39,6 +45,8 @@ struct Scenario {
   uint32_t max_length = 40;
   std::vector<uint32_t> dims{128};
   msm::RowFormat format = msm::RowFormat::kBf16;
+  // exponent offset of table t, taken in turn like dims
+  std::vector<int32_t> exp_offsets{0};
   std::vector<msm::PoolMode> modes{msm::PoolMode::kSum};
   bool bf16_out = false;
   bool memory_mode = false;
@@ -63,10 +71,11 @@ class Bench {
  public:
   explicit Bench(Env& env, uint32_t ctrl = msm::reg::kCtrlEnable);
 
-  msm::MapEntry place(uint32_t number, uint32_t dim, const std::vector<RangePlan>& plan, unsigned copy = 0);
+  msm::MapEntry place(uint32_t number, uint32_t dim, const std::vector<RangePlan>& plan, unsigned copy = 0,
+                      int32_t exp_offset = 0);
   msm::MapEntry place_mixed(uint32_t number, uint32_t dim, uint32_t ranges, uint32_t rows_per_range,
                             msm::RowFormat format = msm::RowFormat::kBf16, bool onchip_first = false,
-                            unsigned copy = 0);
+                            unsigned copy = 0, int32_t exp_offset = 0);
   msm::MapEntry commit(uint32_t number, const msm::MapEntry& entry, unsigned copy = 0);
 
   // loads pending tier rows, then lays out the job's CSR arrays

@@ -7,6 +7,85 @@
 
 namespace tb {
 
+bool is_fp8(msm::RowFormat format) { return format == msm::RowFormat::kE4m3 || format == msm::RowFormat::kE5m2; }
+
+uint8_t Workload::fp8_element(msm::RowFormat format, uint32_t classes) {
+  Random& random = env_.random();
+  const bool e4m3 = format == msm::RowFormat::kE4m3;
+  if (e4m3) classes &= ~uint32_t{kFp8Infinity};
+  std::vector<uint32_t> drawn;
+  for (uint32_t bit = 1; bit <= kFp8Nan; bit <<= 1) {
+    if (classes & bit) drawn.push_back(bit);
+  }
+  if (drawn.empty()) {
+    env_.error("test construction: no FP8 class to draw");
+    return 0;
+  }
+  const uint32_t sign = random.below(2) << 7;
+  const uint32_t mantissa_bits = e4m3 ? 3 : 2;
+  const uint32_t mantissa_max = (1u << mantissa_bits) - 1;
+  const uint32_t exponent_max = e4m3 ? 15 : 31;
+  uint32_t exponent = 0;
+  uint32_t mantissa = 0;
+  switch (drawn[random.below(static_cast<uint32_t>(drawn.size()))]) {
+    case kFp8Zero:
+      break;
+    case kFp8Subnormal:
+      mantissa = random.range(1, mantissa_max);
+      break;
+    case kFp8Normal:
+      // below the largest finite value, which is a class of its own
+      exponent = random.range(1, e4m3 ? 15 : 30);
+      if (exponent == (e4m3 ? 15u : 30u)) {
+        mantissa = random.range(0, e4m3 ? 5 : 2);
+      } else {
+        mantissa = random.range(0, mantissa_max);
+      }
+      break;
+    case kFp8Largest:
+      exponent = e4m3 ? 15 : 30;
+      mantissa = e4m3 ? 6 : 3;
+      break;
+    case kFp8Infinity:
+      exponent = 31;
+      break;
+    case kFp8Nan:
+      exponent = exponent_max;
+      mantissa = e4m3 ? 7 : random.range(1, 3);
+      break;
+  }
+  return static_cast<uint8_t>(sign | (exponent << mantissa_bits) | mantissa);
+}
+
+void Workload::set_fp8_pattern(const std::vector<uint8_t>& bytes) {
+  fp8_pattern_ = bytes;
+  fp8_next_ = 0;
+}
+
+void Workload::fill_fp8(msm::RowFormat format, uint32_t dim, uint8_t* bytes) {
+  Random& random = env_.random();
+  if (!fp8_pattern_.empty()) {
+    for (uint32_t e = 0; e < dim; ++e) {
+      bytes[e] = fp8_pattern_[fp8_next_];
+      fp8_next_ = (fp8_next_ + 1) % fp8_pattern_.size();
+    }
+    return;
+  }
+  if (fp8_classes) {
+    for (uint32_t e = 0; e < dim; ++e) bytes[e] = fp8_element(format, fp8_classes);
+    return;
+  }
+  for (uint32_t e = 0; e < dim; ++e) {
+    const uint32_t pick = random.below(100);
+    const uint32_t kind = pick < 3 ? kFp8Zero : pick < 12 ? kFp8Subnormal : pick < 13 ? kFp8Largest : kFp8Normal;
+    bytes[e] = fp8_element(format, kind);
+  }
+  if (random.chance(1.0 / 64)) {
+    const uint32_t kind = format == msm::RowFormat::kE5m2 && random.below(2) ? kFp8Infinity : kFp8Nan;
+    bytes[random.below(dim)] = fp8_element(format, kind);
+  }
+}
+
 uint64_t Workload::alloc_host(uint64_t bytes) {
   const uint64_t address = next_host_;
   next_host_ += (bytes + 63) / 64 * 64 + 64 * env_.random().below(4);
@@ -68,8 +147,12 @@ void Workload::fill_row(msm::RowFormat format, uint32_t dim, uint8_t* bytes, uin
       case msm::RowFormat::kInt8:
         bytes[e] = static_cast<uint8_t>(random.next());
         break;
+      case msm::RowFormat::kE4m3:
+      case msm::RowFormat::kE5m2:
+        break;
     }
   }
+  if (is_fp8(format)) fill_fp8(format, dim, bytes);
   if (format == msm::RowFormat::kInt8) {
     const uint32_t padded = 4 * ((dim + 3) / 4);
     put16(padded, static_cast<uint16_t>((random.range(9, 13) << 10) | (random.next() & 0x3FF)));
@@ -78,9 +161,10 @@ void Workload::fill_row(msm::RowFormat format, uint32_t dim, uint8_t* bytes, uin
   }
 }
 
-msm::MapEntry Workload::place(uint32_t dim, const std::vector<RangePlan>& plan) {
+msm::MapEntry Workload::place(uint32_t dim, const std::vector<RangePlan>& plan, int32_t exp_offset) {
   msm::MapEntry entry;
   entry.dim = dim;
+  entry.exp_offset = exp_offset;
   entry.count = static_cast<uint32_t>(plan.size());
   uint32_t first_row = 0;
   std::vector<uint8_t> row(16 * 64);
