@@ -4,7 +4,9 @@
 The dump format is described in dv/tb/pool_dump.h.
 
 Element values.  Every row is decoded here from its bytes.  BF16 (ml-dtypes),
-FP16 and FP32 elements are taken exactly.  An INT8 element is
+FP16 and FP32 elements are taken exactly.  E4M3 and E5M2 elements are decoded
+by ml-dtypes (``float8_e4m3fn`` and ``float8_e5m2``) and scaled by ``2^k``,
+the table's exponent offset recorded with the vector, which is exact.  An INT8 element is
 ``float32(q) * float32(scale) + float32(bias)`` evaluated in NumPy float32,
 whose product is exact and whose add rounds to nearest even, as the
 specification's Arithmetic section defines it.  In weighted-sum mode the value
@@ -68,12 +70,14 @@ import numpy as np
 MAGIC = b"MSMPOOL1"
 MARKER = 0x31434556
 FILE_HEADER = struct.Struct("<8sII")
-VECTOR_HEADER = struct.Struct("<IIHBBIHHHHHB5s")
+VERSION = 2
+VECTOR_HEADER = struct.Struct("<IIHBBIHHHHHBb4s")
 ROW_HEADER = struct.Struct("<BBHII")
 
 POOL_NAMES = ("sum", "mean", "weighted")
 OFMT_NAMES = ("fp32", "bf16")
-FMT_FP32, FMT_BF16, FMT_FP16, FMT_INT8 = range(4)
+FMT_FP32, FMT_BF16, FMT_FP16, FMT_INT8, FMT_E4M3, FMT_E5M2 = range(6)
+FP8_TYPES = {FMT_E4M3: ml_dtypes.float8_e4m3fn, FMT_E5M2: ml_dtypes.float8_e5m2}
 
 U = 2.0**-24
 F32_OVERFLOW = 2.0**128 * (1 - 2.0**-25)
@@ -107,13 +111,14 @@ class Vector:
     dim: int
     n: int
     poison: bool
+    exp_offset: int = 0
     rows: list = field(default_factory=list)
     out: bytes = b""
 
     def label(self):
         return (f"vector {self.number} (tag {self.tag}, sample {self.sample}, table {self.table}, "
                 f"position {self.position}, {POOL_NAMES[self.pool]}, {OFMT_NAMES[self.ofmt]} out, "
-                f"D {self.dim}, n {self.n})")
+                f"D {self.dim}, n {self.n}, k {self.exp_offset})")
 
 
 def row_bytes(fmt, dim):
@@ -121,6 +126,8 @@ def row_bytes(fmt, dim):
         return 4 * dim
     if fmt in (FMT_BF16, FMT_FP16):
         return 2 * dim
+    if fmt in FP8_TYPES:
+        return dim
     return 4 * ((dim + 3) // 4) + 4
 
 
@@ -130,7 +137,7 @@ def read_dump(path):
     if len(data) < FILE_HEADER.size:
         raise DumpError("file shorter than its header")
     magic, version, _ = FILE_HEADER.unpack_from(data, 0)
-    if magic != MAGIC or version != 1:
+    if magic != MAGIC or version != VERSION:
         raise DumpError(f"bad magic {magic!r} or version {version}")
     offset = FILE_HEADER.size
     expected_number = 0
@@ -138,23 +145,25 @@ def read_dump(path):
         if offset + VECTOR_HEADER.size > len(data):
             raise DumpError(f"truncated vector header at byte {offset}")
         (marker, number, tag, pool, ofmt, sample, table, position, dim, n, rows, poison,
-         _) = VECTOR_HEADER.unpack_from(data, offset)
+         exp_offset, _) = VECTOR_HEADER.unpack_from(data, offset)
         if marker != MARKER:
             raise DumpError(f"missing vector marker at byte {offset}")
         if number != expected_number:
             raise DumpError(f"vector number {number} where {expected_number} was expected")
-        if pool > 2 or ofmt > 1 or not 1 <= dim <= 256 or n > 1024 or poison > 1:
+        if (pool > 2 or ofmt > 1 or not 1 <= dim <= 256 or n > 1024 or poison > 1
+                or not -16 <= exp_offset <= 15):
             raise DumpError(f"vector {number} has a field out of range")
         if not poison and rows != n:
             raise DumpError(f"vector {number} is not poisoned but records {rows} rows for n {n}")
         offset += VECTOR_HEADER.size
-        vector = Vector(number, tag, pool, ofmt, sample, table, position, dim, n, bool(poison))
+        vector = Vector(number, tag, pool, ofmt, sample, table, position, dim, n, bool(poison),
+                        exp_offset)
         for _ in range(rows):
             if offset + ROW_HEADER.size > len(data):
                 raise DumpError(f"vector {number}: truncated row header")
             fmt, tier, length, weight, index = ROW_HEADER.unpack_from(data, offset)
             offset += ROW_HEADER.size
-            if fmt > 3 or length != row_bytes(fmt, dim):
+            if fmt > FMT_E5M2 or length != row_bytes(fmt, dim):
                 raise DumpError(f"vector {number}: row {index} has format {fmt} and {length} bytes")
             vector.rows.append(Row(fmt, tier, weight, index, data[offset:offset + length]))
             offset += length
@@ -167,8 +176,12 @@ def read_dump(path):
         yield vector
 
 
-def decode_row(row, dim):
+def decode_row(row, dim, exp_offset=0):
     """Element values of one row as float32, before the weight."""
+    if row.fmt in FP8_TYPES:
+        raw = np.frombuffer(row.data, dtype=np.uint8, count=dim)
+        value = raw.view(FP8_TYPES[row.fmt]).astype(np.float64)
+        return np.ldexp(value, exp_offset).astype(np.float32)
     if row.fmt == FMT_FP32:
         return np.frombuffer(row.data, dtype="<f4", count=dim).astype(np.float32)
     if row.fmt == FMT_BF16:
@@ -187,7 +200,7 @@ def element_values(vector):
     values = np.zeros((len(vector.rows), vector.dim), dtype=np.float32)
     with np.errstate(all="ignore"):
         for i, row in enumerate(vector.rows):
-            value = decode_row(row, vector.dim)
+            value = decode_row(row, vector.dim, vector.exp_offset)
             if vector.pool == 2:
                 weight = np.frombuffer(struct.pack("<I", row.weight), dtype="<f4")[0]
                 value = value * np.float32(weight)

@@ -119,6 +119,22 @@ int main(int argc, char** argv) {
   auto quantized_out = fp32_out({-63, -0.5, 1, 1.5, 2, 64.5});
   ok &= dump.add_vector(quantized, {int8_row}, quantized_out.data(), quantized_out.size());
 
+  // E4M3 off chip and E5M2 on chip at k = -3: 1, 2^-9 and 448, then 1, -2^-9
+  // and 57344, each times 2^-3
+  PoolDump::Vector scaled;
+  scaled.dim = 3;
+  scaled.n = 2;
+  scaled.exp_offset = -3;
+  PoolDump::Row e4m3_row;
+  e4m3_row.fmt = 4;
+  e4m3_row.bytes = {0x38, 0x01, 0x7E};
+  PoolDump::Row e5m2_row;
+  e5m2_row.fmt = 5;
+  e5m2_row.tier = 1;
+  e5m2_row.bytes = {0x3C, 0x98, 0x7B};
+  auto scaled_out = fp32_out({0.25f, 0.0f, 7224.0f});
+  ok &= dump.add_vector(scaled, {e4m3_row, e5m2_row}, scaled_out.data(), scaled_out.size());
+
   // poisoned, rows never fetched
   PoolDump::Vector poisoned;
   poisoned.dim = 8;

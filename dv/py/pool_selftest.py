@@ -4,8 +4,10 @@
 The good outputs come from an element-by-element SoftFloat emulation of the
 order the specification fixes (row i of a path into partial i mod 4, then
 (p0 + p1) + (p2 + p3), then on-chip plus off-chip, then the mean multiply by
-R[n] and the BF16 rounding).  The bad dump repeats the good one with a set of
-vectors made wrong on purpose, and pool_check.py must fail exactly those.
+R[n] and the BF16 rounding).  FP8 elements are built there field by field
+from the format definitions, apart from the checker's ml-dtypes decode.  The
+bad dump repeats the good one with a set of vectors made wrong on purpose, and
+pool_check.py must fail exactly those.
 A dump written by the C++ PoolDump class is checked the same way.
 """
 
@@ -22,7 +24,8 @@ import softfloatpy as sf
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 CHECKER = os.path.join(HERE, "pool_check.py")
-FMT_FP32, FMT_BF16, FMT_FP16, FMT_INT8 = range(4)
+FMT_FP32, FMT_BF16, FMT_FP16, FMT_INT8, FMT_E4M3, FMT_E5M2 = range(6)
+FP8_FORMATS = (FMT_E4M3, FMT_E5M2)
 SUM, MEAN, WEIGHTED = range(3)
 CANONICAL_NAN32 = 0x7FC00000
 CANONICAL_NAN16 = 0x7FC0
@@ -34,7 +37,33 @@ def row_bytes(fmt, dim):
         return 4 * dim
     if fmt in (FMT_BF16, FMT_FP16):
         return 2 * dim
+    if fmt in FP8_FORMATS:
+        return dim
     return 4 * ((dim + 3) // 4) + 4
+
+
+def fp8_to_f32(fmt, byte, k):
+    """FP32 bits of an OFP8 byte times 2^k, built field by field."""
+    mantissa_bits, bias = (3, 7) if fmt == FMT_E4M3 else (2, 15)
+    top = (1 << (7 - mantissa_bits)) - 1
+    sign = (byte >> 7) << 31
+    exponent = (byte >> mantissa_bits) & top
+    mantissa = byte & ((1 << mantissa_bits) - 1)
+    if fmt == FMT_E4M3 and exponent == top and mantissa == 7:
+        return CANONICAL_NAN32
+    if fmt == FMT_E5M2 and exponent == top:
+        return CANONICAL_NAN32 if mantissa else sign | 0x7F800000
+    if exponent == 0 and mantissa == 0:
+        return sign
+    if exponent == 0:
+        unbiased = 1 - bias
+        while mantissa < (1 << mantissa_bits):
+            mantissa <<= 1
+            unbiased -= 1
+        mantissa &= (1 << mantissa_bits) - 1
+    else:
+        unbiased = exponent - bias
+    return sign | ((unbiased + k + 127) << 23) | (mantissa << (23 - mantissa_bits))
 
 
 # softfloat helpers on integer bit patterns
@@ -73,8 +102,17 @@ def to_bf16(x, truncate=False):
     return half
 
 
-def row_elements(fmt, data, dim, drop_bias=False):
+def row_elements(fmt, data, dim, drop_bias=False, exp_offset=0, fp8_fault=None):
     """FP32 bit patterns of a row's elements, through SoftFloat."""
+    if fmt in FP8_FORMATS:
+        if fp8_fault == "other format":
+            fmt = FMT_E5M2 if fmt == FMT_E4M3 else FMT_E4M3
+        values = [fp8_to_f32(fmt, byte, exp_offset) for byte in data[:dim]]
+        if fp8_fault == "flush":
+            values = [v if byte & 0x78 else v & 0x80000000 for v, byte in zip(values, data[:dim])]
+        if fp8_fault == "infinity as NaN":
+            values = [CANONICAL_NAN32 if v & 0x7FFFFFFF == 0x7F800000 else v for v in values]
+        return values
     if fmt == FMT_FP32:
         return list(struct.unpack_from(f"<{dim}I", data))
     if fmt == FMT_BF16:
@@ -109,6 +147,7 @@ class Bag:
         self.poison = False
         self.n = None
         self.out = None
+        self.exp_offset = 0
 
     def add_row(self, fmt, data, tier=0, weight=ONE, index=0):
         assert len(data) == row_bytes(fmt, self.dim)
@@ -119,7 +158,7 @@ class Bag:
 
 
 def emulate(bag, drop_last=False, ignore_weight=False, skip_mean=False, drop_bias=False,
-            truncate=False):
+            truncate=False, exp_offset=None, fp8_fault=None):
     """Output bytes of a bag in the specification's order."""
     dim = bag.dim
     n = bag.bag_length()
@@ -128,8 +167,9 @@ def emulate(bag, drop_last=False, ignore_weight=False, skip_mean=False, drop_bia
     rows = bag.rows[:-1] if drop_last else bag.rows
     partials = {tier: [[0] * dim for _ in range(4)] for tier in (0, 1)}
     counts = {0: 0, 1: 0}
+    k = bag.exp_offset if exp_offset is None else exp_offset
     for fmt, tier, weight, _, data in rows:
-        values = row_elements(fmt, data, dim, drop_bias)
+        values = row_elements(fmt, data, dim, drop_bias, k, fp8_fault)
         if bag.pool == WEIGHTED and not ignore_weight:
             values = [mul(v, weight) for v in values]
         target = partials[tier][counts[tier] % 4]
@@ -158,11 +198,12 @@ def emulate(bag, drop_last=False, ignore_weight=False, skip_mean=False, drop_bia
 
 def write_dump(path, bags):
     with open(path, "wb") as out:
-        out.write(struct.pack("<8sII", b"MSMPOOL1", 1, 0))
+        out.write(struct.pack("<8sII", b"MSMPOOL1", 2, 0))
         for number, bag in enumerate(bags):
-            out.write(struct.pack("<IIHBBIHHHHHB5s", 0x31434556, number, bag.tag, bag.pool,
+            out.write(struct.pack("<IIHBBIHHHHHBb4s", 0x31434556, number, bag.tag, bag.pool,
                                   bag.ofmt, bag.sample, bag.table, bag.position, bag.dim,
-                                  bag.bag_length(), len(bag.rows), int(bag.poison), bytes(5)))
+                                  bag.bag_length(), len(bag.rows), int(bag.poison),
+                                  bag.exp_offset, bytes(4)))
             for fmt, tier, weight, index, data in bag.rows:
                 out.write(struct.pack("<BBHII", fmt, tier, len(data), weight, index))
                 out.write(data)
@@ -171,8 +212,20 @@ def write_dump(path, bags):
 
 # row contents
 
+def fp8_row(fmt, rng, dim, nonfinite=0.0):
+    """Random FP8 bytes, finite but for a NaN or infinity with the given chance per element."""
+    data = bytearray(rng.integers(0, 256, size=dim, dtype=np.uint8).tobytes())
+    for e in range(dim):
+        special = (data[e] & 0x7F) == 0x7F if fmt == FMT_E4M3 else (data[e] & 0x7C) == 0x7C
+        if special and rng.random() >= nonfinite:
+            data[e] &= 0xBF
+    return bytes(data)
+
+
 def encode(fmt, values, dim, rng):
     """Row bytes holding float values (rounded to the format)."""
+    if fmt in FP8_FORMATS:
+        return fp8_row(fmt, rng, dim)
     if fmt == FMT_FP32:
         return np.asarray(values, dtype="<f4").tobytes()
     if fmt == FMT_FP16:
@@ -208,7 +261,8 @@ def random_bag(rng, number):
         dim = max(1, 3000 // n)
     bag = Bag(pool, ofmt, dim, tag=number % 7, sample=number // 5, table=int(rng.integers(0, 256)),
               position=number % 5)
-    formats = rng.choice(4, size=int(rng.integers(1, 3)), replace=False)
+    bag.exp_offset = int(rng.integers(-16, 16))
+    formats = rng.choice(6, size=int(rng.integers(1, 3)), replace=False)
     kind = rng.choice(["unit", "wide", "tiny"], p=[0.6, 0.3, 0.1])
     previous = None
     for _ in range(n):
@@ -279,6 +333,26 @@ def special_bags():
         bag.add_row(FMT_FP16, encode(FMT_FP16, random_values(rng, "unit", 256), 256, rng),
                     tier=int(rng.integers(0, 2)))
     bags.append(bag)
+
+    # every FP8 byte at the extreme offsets, with NaN, both infinities and
+    # every subnormal, in each mode and output format
+    every_byte = bytes(range(256))
+    for k in (-16, 0, 15):
+        for pool in (SUM, MEAN, WEIGHTED):
+            for ofmt in (0, 1):
+                bag = Bag(pool, ofmt, 256)
+                bag.exp_offset = k
+                for fmt in FP8_FORMATS:
+                    bag.add_row(fmt, every_byte, tier=0, weight=int(np.float32(-1.5).view(np.uint32)))
+                    bag.add_row(fmt, every_byte[::-1], tier=1)
+                bags.append(bag)
+    for k in (-16, 15):
+        bag = Bag(SUM, 0, 64)
+        bag.exp_offset = k
+        for i in range(40):
+            fmt = FMT_E5M2 if i % 3 else FMT_E4M3
+            bag.add_row(fmt, fp8_row(fmt, rng, 64, nonfinite=0.002), tier=i % 2)
+        bags.append(bag)
     return bags
 
 
@@ -364,12 +438,42 @@ def mutated_bags():
     value = struct.unpack_from("<I", out, 20)[0]
     struct.pack_into("<I", out, 20, value + 8)
     cases.append(("mean off by 8 ulps", bag, bytes(out)))
+
+    # FP8 rows of positive normals, 1 to 2 before the offset
+    def fp8_bag(fmt, k, n=3, dim=16, pool=SUM, data=None):
+        bag = Bag(pool, 0, dim)
+        bag.exp_offset = k
+        mantissa_bits, one = (3, 0x38) if fmt == FMT_E4M3 else (2, 0x3C)
+        for i in range(n):
+            row = data or bytes(one | int(m) for m in rng.integers(0, 1 << mantissa_bits, size=dim))
+            bag.add_row(fmt, row, tier=i % 2)
+        return bag
+
+    bag = fp8_bag(FMT_E4M3, 6)
+    cases.append(("E4M3 offset not applied", bag, emulate(bag, exp_offset=0)))
+    bag = fp8_bag(FMT_E5M2, -5, pool=MEAN)
+    cases.append(("E5M2 offset negated", bag, emulate(bag, exp_offset=5)))
+    bag = fp8_bag(FMT_E5M2, 15)
+    cases.append(("E5M2 offset off by one", bag, emulate(bag, exp_offset=14)))
+    bag = fp8_bag(FMT_E4M3, -16, pool=WEIGHTED)
+    cases.append(("E4M3 decoded as E5M2", bag, emulate(bag, fp8_fault="other format")))
+    bag = fp8_bag(FMT_E4M3, 0, data=bytes([1, 2, 3, 4, 5, 6, 7, 0x81] * 2))
+    cases.append(("E4M3 subnormals flushed", bag, emulate(bag, fp8_fault="flush")))
+    bag = fp8_bag(FMT_E5M2, 15, data=bytes([1, 2, 3, 0x83] * 4))
+    cases.append(("E5M2 subnormals flushed", bag, emulate(bag, fp8_fault="flush")))
+    bag = fp8_bag(FMT_E5M2, 0, n=2, data=bytes([0x7C, 0xFC, 0x3C, 0x7C] * 4))
+    cases.append(("E5M2 infinity taken as NaN", bag, emulate(bag, fp8_fault="infinity as NaN")))
+    bag = fp8_bag(FMT_E4M3, 3, n=1, data=bytes([0x7E, 0xFE, 0x7F, 0x38] * 4))
+    out = bytearray(emulate(bag))
+    out[8:12] = struct.pack("<I", 0x43E00000)
+    cases.append(("E4M3 NaN byte taken as 448", bag, bytes(out)))
     return cases
 
 
 def _unpoisoned(bag):
     clean = Bag(bag.pool, bag.ofmt, bag.dim)
     clean.rows = list(bag.rows)
+    clean.exp_offset = bag.exp_offset
     return clean
 
 
@@ -423,6 +527,7 @@ def main():
             continue
         copy = Bag(bag.pool, bag.ofmt, bag.dim)
         copy.rows, copy.poison, copy.n, copy.out = bag.rows, bag.poison, bag.n, out
+        copy.exp_offset = bag.exp_offset
         number = len(good) + offset
         bad[number] = copy
         wrong[number] = name

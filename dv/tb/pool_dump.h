@@ -6,7 +6,7 @@
 //
 //   offset  size  field
 //   0       8     magic "MSMPOOL1"
-//   8       4     version, 1
+//   8       4     version, 2
 //   12      4     reserved, 0
 //
 // and holds one record per pooled vector. A record starts with 32 bytes:
@@ -24,12 +24,13 @@
 //   22      2     n, bag length (0 to 1,024)
 //   24      2     rows recorded below, equal to n unless the vector is poisoned
 //   26      1     poison flag (0 or 1)
-//   27      5     reserved, 0
+//   27      1     exponent offset k of the table's FP8 rows, signed (-16 to 15)
+//   28      4     reserved, 0
 //
 // followed by the recorded rows in index order, each a 12-byte row header
 //
 //   offset  size  field
-//   0       1     row format (0 FP32, 1 BF16, 2 FP16, 3 INT8)
+//   0       1     row format (0 FP32, 1 BF16, 2 FP16, 3 INT8, 4 E4M3, 5 E5M2)
 //   1       1     tier (0 off-chip, 1 on-chip)
 //   2       2     row bytes, row_bytes(format, D)
 //   4       4     weight, FP32 bits (1.0 unless the mode is weighted sum)
@@ -59,6 +60,7 @@ class PoolDump {
     uint16_t dim = 0;
     uint16_t n = 0;
     bool poison = false;
+    int8_t exp_offset = 0;
   };
 
   struct Row {
@@ -70,6 +72,7 @@ class PoolDump {
   };
 
   static constexpr uint32_t kMarker = 0x31434556u;
+  static constexpr uint32_t kVersion = 2;
 
   static size_t row_bytes(uint8_t fmt, uint16_t dim) {
     switch (fmt) {
@@ -78,6 +81,9 @@ class PoolDump {
       case 1:
       case 2:
         return 2u * dim;
+      case 4:
+      case 5:
+        return dim;
       default:
         return 4u * ((dim + 3u) / 4u) + 4u;
     }
@@ -98,7 +104,7 @@ class PoolDump {
     error_.clear();
     const uint8_t magic[8] = {'M', 'S', 'M', 'P', 'O', 'O', 'L', '1'};
     put(magic, sizeof magic);
-    put32(1);
+    put32(kVersion);
     put32(0);
     return ok();
   }
@@ -107,7 +113,8 @@ class PoolDump {
   bool add_vector(const Vector& v, const std::vector<Row>& rows, const uint8_t* out,
                   size_t out_len) {
     if (!file_) return fail("dump not open");
-    if (v.dim == 0 || v.dim > 256 || v.n > 1024 || v.pool > 2 || v.ofmt > 1)
+    if (v.dim == 0 || v.dim > 256 || v.n > 1024 || v.pool > 2 || v.ofmt > 1 || v.exp_offset < -16 ||
+        v.exp_offset > 15)
       return fail("vector " + std::to_string(count_) + " has a field out of range");
     if (!v.poison && rows.size() != v.n)
       return fail("vector " + std::to_string(count_) + " is not poisoned but has " +
@@ -115,7 +122,7 @@ class PoolDump {
     if (rows.size() > 0xFFFF) return fail("too many rows");
     if (out_len < out_bytes(v.ofmt, v.dim)) return fail("output vector too short");
     for (const Row& row : rows) {
-      if (row.fmt > 3 || row.bytes.size() < row_bytes(row.fmt, v.dim))
+      if (row.fmt > 5 || row.bytes.size() < row_bytes(row.fmt, v.dim))
         return fail("vector " + std::to_string(count_) + " has a short or malformed row");
     }
 
@@ -131,7 +138,8 @@ class PoolDump {
     put16(v.n);
     put16(static_cast<uint16_t>(rows.size()));
     put8(v.poison ? 1 : 0);
-    const uint8_t reserved[5] = {};
+    put8(static_cast<uint8_t>(v.exp_offset));
+    const uint8_t reserved[4] = {};
     put(reserved, sizeof reserved);
 
     for (const Row& row : rows) {

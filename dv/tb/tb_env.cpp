@@ -1734,6 +1734,7 @@ std::vector<DumpEntry> Env::dump_entries(const msm::JobResult& result) {
     entry.header.dim = static_cast<uint16_t>(map.dim);
     entry.header.n = static_cast<uint16_t>(vector.length);
     entry.header.poison = vector.poison;
+    entry.header.exp_offset = static_cast<int8_t>(map.exp_offset);
     if (!vector.poison) {
       const uint32_t begin = host.memory.read32((table.offsets + 4ull * vector.sample) & msm::kAddressMask);
       for (size_t i = 0; i < vector.indices.size(); ++i) {
