@@ -148,17 +148,6 @@ GradientTable random_gradients(Env& env, uint32_t number, const std::vector<uint
   return table;
 }
 
-// the build has no table-port write channels: a backward test cannot run
-bool write_ports_present(Env& env) {
-#ifdef TB_BWD_PORTS
-  (void)env;
-  return true;
-#else
-  env.error("the block in this build has no table-port write channels, so backward jobs cannot run");
-  return false;
-#endif
-}
-
 // every job complete, then every off-chip line a backward job wrote and the
 // tier lines the test placed, against the model
 void finish_backward(Env& env, Workload& work, bool counters) {

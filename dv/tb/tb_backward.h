@@ -65,9 +65,6 @@ std::vector<uint32_t> all_rows(const msm::MapEntry& entry);
 GradientTable random_gradients(Env& env, uint32_t number, const std::vector<uint32_t>& rows, uint32_t max_refs,
                                uint32_t grad_rows);
 
-// the build has no table-port write channels: a backward test cannot run
-bool write_ports_present(Env& env);
-
 // every job complete, then every off-chip line a backward job wrote and the
 // tier lines the test placed, against the model
 void finish_backward(Env& env, Workload& work, bool counters = true);

@@ -317,7 +317,6 @@ void TableMemory::drive() {
     *pins_.rvalid = 0;
   }
 
-#ifdef TB_BWD_PORTS
   // write data may come ahead of its address; a few such beats are taken
   constexpr size_t kBeatsAhead = 16;
   const bool fixed = traffic.table_fixed_latency;
@@ -342,7 +341,6 @@ void TableMemory::drive() {
   } else {
     *pins_.bvalid = 0;
   }
-#endif
 }
 
 void TableMemory::sample() {
@@ -394,7 +392,6 @@ void TableMemory::sample() {
     presenting_.reset();
   }
 
-#ifdef TB_BWD_PORTS
   const std::string prefix = "tbl" + std::to_string(port_);
   aw_check_.sample(env_, *pins_.awvalid, awready_,
                    {*pins_.awid, *pins_.awaddr, *pins_.awlen, *pins_.awsize, *pins_.awburst});
@@ -446,7 +443,6 @@ void TableMemory::sample() {
     ++write_responses;
     env_.note_write_response(port_, response.id);
   }
-#endif
 }
 
 // beats are given to the accepted write addresses in order; a burst with
@@ -848,7 +844,6 @@ Env::Env(uint64_t seed, const std::vector<std::string>& plusargs)
   context_->randSeed(static_cast<int>(seed & 0x7FFFFFFF));
   top_ = std::make_unique<Vmsm_top>(context_.get(), "top");
   Vmsm_top& t = *top_;
-#ifdef TB_BWD_PORTS
 #define TB_TABLE_PINS(p)                                                                                        \
   TablePins {                                                                                                   \
     &t.m_axi_##p##_arid, &t.m_axi_##p##_araddr, &t.m_axi_##p##_arlen, &t.m_axi_##p##_arsize,                    \
@@ -860,15 +855,6 @@ Env::Env(uint64_t seed, const std::vector<std::string>& plusargs)
         &t.m_axi_##p##_wready, &t.m_axi_##p##_bid, &t.m_axi_##p##_bresp, &t.m_axi_##p##_bvalid,                 \
         &t.m_axi_##p##_bready                                                                                   \
   }
-#else
-#define TB_TABLE_PINS(p)                                                                                        \
-  TablePins {                                                                                                   \
-    &t.m_axi_##p##_arid, &t.m_axi_##p##_araddr, &t.m_axi_##p##_arlen, &t.m_axi_##p##_arsize,                    \
-        &t.m_axi_##p##_arburst, &t.m_axi_##p##_arvalid, &t.m_axi_##p##_arready, &t.m_axi_##p##_rid,             \
-        &t.m_axi_##p##_rdata, &t.m_axi_##p##_rresp, &t.m_axi_##p##_rlast, &t.m_axi_##p##_rvalid,                \
-        &t.m_axi_##p##_rready                                                                                   \
-  }
-#endif
   table0.bind(TB_TABLE_PINS(tbl0));
   table1.bind(TB_TABLE_PINS(tbl1));
 #undef TB_TABLE_PINS
@@ -1045,11 +1031,9 @@ void Env::check_reset_outputs() {
       {"s_axi_load_bvalid", t.s_axi_load_bvalid},   {"s_axi_load_arready", t.s_axi_load_arready},
       {"s_axi_load_rvalid", t.s_axi_load_rvalid},   {"m_axis_out_tvalid", t.m_axis_out_tvalid},
       {"o_irq", t.o_irq},
-#ifdef TB_BWD_PORTS
       {"m_axi_tbl0_awvalid", t.m_axi_tbl0_awvalid}, {"m_axi_tbl0_wvalid", t.m_axi_tbl0_wvalid},
       {"m_axi_tbl0_bready", t.m_axi_tbl0_bready},   {"m_axi_tbl1_awvalid", t.m_axi_tbl1_awvalid},
       {"m_axi_tbl1_wvalid", t.m_axi_tbl1_wvalid},   {"m_axi_tbl1_bready", t.m_axi_tbl1_bready},
-#endif
   };
   std::string high;
   for (const auto& [name, value] : outputs) {

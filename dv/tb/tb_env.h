@@ -186,7 +186,6 @@ struct TablePins {
   CData* rlast;
   CData* rvalid;
   CData* rready;
-#ifdef TB_BWD_PORTS
   CData* awid;
   QData* awaddr;
   CData* awlen;
@@ -203,7 +202,6 @@ struct TablePins {
   CData* bresp;
   CData* bvalid;
   CData* bready;
-#endif
 };
 
 // a write burst as a table port took it: address, beats and strobes

@@ -34,7 +34,6 @@ void report_figure(Env& env, const std::string& name, double value, double targe
 // gradients, with and without factors, four jobs back to back
 void test_backward_formats(Env& env) {
   Bench bench(env);
-  if (!write_ports_present(env)) return;
   std::vector<std::pair<uint32_t, msm::MapEntry>> tables;
   tables.push_back({20, place_table(bench, 20, 100, {{24, Tier::kOffChip, RowFormat::kFp32},
                                                       {24, Tier::kOnChip, RowFormat::kFp32}})});
@@ -86,7 +85,6 @@ void test_backward_formats(Env& env) {
 // one row referenced by every sample of a 2,048-sample batch, on each tier
 void test_backward_every_sample(Env& env) {
   Bench bench(env);
-  if (!write_ports_present(env)) return;
   const msm::MapEntry entry =
       place_table(bench, 3, 64, {{32, Tier::kOffChip, RowFormat::kBf16}, {32, Tier::kOnChip, RowFormat::kBf16}});
   bench.work.flush_tier();
@@ -111,7 +109,6 @@ void test_backward_every_sample(Env& env) {
 // whose reads can merge, and consecutive rows sharing state lines
 void test_backward_duplicate_refs(Env& env) {
   Bench bench(env);
-  if (!write_ports_present(env)) return;
   place_table(bench, 8, 128, {{64, Tier::kOffChip, RowFormat::kBf16}, {32, Tier::kOnChip, RowFormat::kFp16}});
   bench.work.flush_tier();
   GradientTable table;
@@ -137,7 +134,6 @@ void test_backward_duplicate_refs(Env& env) {
 // the forward job again on the updated rows
 void test_backward_table_twice(Env& env) {
   Bench bench(env);
-  if (!write_ports_present(env)) return;
   const msm::MapEntry five =
       place_table(bench, 5, 48, {{20, Tier::kOffChip, RowFormat::kBf16}, {20, Tier::kOnChip, RowFormat::kFp32}});
   const msm::MapEntry nine = place_table(bench, 9, 64, {{30, Tier::kOffChip, RowFormat::kFp16}});
@@ -198,7 +194,6 @@ void test_backward_table_twice(Env& env) {
 // and on the last beat of a middle row's last reference
 void test_backward_last_beat_error(Env& env) {
   Bench bench(env);
-  if (!write_ports_present(env)) return;
   const msm::MapEntry entry = place_table(bench, 30, 128, {{128, Tier::kOffChip, RowFormat::kBf16}});
   std::vector<GradientTable> tables{random_gradients(env, 30, pick_rows(env, all_rows(entry), 24), 6, 200)};
   tables[0].refs.back().push_back(199);
@@ -220,7 +215,6 @@ void test_backward_last_beat_error(Env& env) {
 // offsets decreasing and a reference at G
 void test_backward_row_checks(Env& env) {
   Bench bench(env);
-  if (!write_ports_present(env)) return;
   Workload& work = bench.work;
   const uint32_t dim = 64;
   msm::MapEntry entry;
@@ -284,7 +278,6 @@ void test_backward_row_checks(Env& env) {
 // a tier target
 void test_backward_read_errors(Env& env) {
   Bench bench(env);
-  if (!write_ports_present(env)) return;
   Random& random = env.random();
   const msm::MapEntry entry = place_table(
       bench, 41, 32, {{64, Tier::kOffChip, RowFormat::kFp32}, {64, Tier::kOnChip, RowFormat::kFp32}});
@@ -327,7 +320,6 @@ void test_backward_read_errors(Env& env) {
 // with wr_resp, each failed burst is logged and the row still counts as updated
 void test_backward_write_errors(Env& env) {
   Bench bench(env);
-  if (!write_ports_present(env)) return;
   const msm::MapEntry entry = place_table(bench, 42, 100, {{64, Tier::kOffChip, RowFormat::kBf16}});
   std::vector<GradientTable> tables{random_gradients(env, 42, pick_rows(env, all_rows(entry), 40), 3, 32)};
   BackwardJob options;
@@ -357,7 +349,6 @@ void test_backward_write_errors(Env& env) {
 // at once: each forward job sees the rows as the jobs before it left them
 void test_backward_forward_sequence(Env& env) {
   Bench bench(env);
-  if (!write_ports_present(env)) return;
   const msm::MapEntry wide = place_table(
       bench, 50, 128, {{16, Tier::kOffChip, RowFormat::kBf16}, {16, Tier::kOnChip, RowFormat::kBf16}});
   const msm::MapEntry narrow = place_table(
@@ -394,7 +385,6 @@ void test_backward_forward_sequence(Env& env) {
 // around backward jobs, so each forward job sees its own copy's storage
 void test_backward_map_swap(Env& env) {
   Bench bench(env);
-  if (!write_ports_present(env)) return;
   const std::vector<RangePlan> plan{{24, Tier::kOffChip, RowFormat::kBf16}, {16, Tier::kOnChip, RowFormat::kFp16}};
   const msm::MapEntry first = place_table(bench, 60, 96, plan, 0);
   const msm::MapEntry second = place_table(bench, 60, 96, plan, 1);
@@ -433,7 +423,6 @@ void test_backward_staging(Env& env) {
   env.traffic.table_latency_min = 300;
   env.traffic.table_latency_max = 500;
   Bench bench(env);
-  if (!write_ports_present(env)) return;
   std::vector<RangePlan> plan;
   for (uint32_t group = 0; group < 8; ++group) {
     plan.push_back({16, Tier::kOnChip, group % 2 ? RowFormat::kFp32 : RowFormat::kFp16});
@@ -466,7 +455,6 @@ void test_backward_staging(Env& env) {
 // and 16-line FP32 gradients
 void test_backward_adagrad_wide(Env& env) {
   Bench bench(env);
-  if (!write_ports_present(env)) return;
   const msm::MapEntry entry = place_table(
       bench, 80, 256, {{20, Tier::kOnChip, RowFormat::kFp32}, {20, Tier::kOffChip, RowFormat::kFp32}});
   bench.work.flush_tier();
@@ -489,7 +477,6 @@ void test_backward_one_beat_rows(Env& env) {
   env.traffic.host_arready = 1.0;
   env.traffic.host_rgap = 0.0;
   Bench bench(env);
-  if (!write_ports_present(env)) return;
   place_table(bench, 90, 16, {{256, Tier::kOffChip, RowFormat::kFp32, 1}, {160, Tier::kOnChip, RowFormat::kBf16}});
   place_table(bench, 91, 32, {{200, Tier::kOffChip, RowFormat::kBf16, 1}});
   bench.work.flush_tier();
@@ -522,7 +509,6 @@ void test_backward_reset(Env& env) {
   env.traffic.table_b_latency_min = 200;
   env.traffic.table_b_latency_max = 400;
   Bench bench(env);
-  if (!write_ports_present(env)) return;
   const std::vector<RangePlan> plan{{96, Tier::kOffChip, RowFormat::kBf16}, {64, Tier::kOnChip, RowFormat::kFp32}};
   const msm::MapEntry entry = place_table(bench, 100, 64, plan);
   bench.work.flush_tier();
@@ -587,7 +573,6 @@ void test_backward_reset(Env& env) {
 // is cleared
 void test_backward_stop(Env& env) {
   Bench bench(env);
-  if (!write_ports_present(env)) return;
   const msm::MapEntry entry = place_table(
       bench, 110, 128, {{64, Tier::kOffChip, RowFormat::kBf16}, {32, Tier::kOnChip, RowFormat::kBf16}});
   bench.work.flush_tier();
@@ -623,7 +608,6 @@ void test_backward_stop(Env& env) {
 // alignment in their second descriptor, aborted between good jobs
 void test_backward_pitches(Env& env) {
   Bench bench(env);
-  if (!write_ports_present(env)) return;
   const uint32_t pitches[] = {1, 2, 4, 8, 16};
   std::vector<GradientTable> tables;
   for (uint32_t k = 0; k < 5; ++k) {
@@ -683,7 +667,6 @@ void test_backward_pitches(Env& env) {
 // weights on 3 and unique rows on 4, each stream in job order
 void test_backward_host_ids(Env& env) {
   Bench bench(env);
-  if (!write_ports_present(env)) return;
   struct Request {
     uint32_t id;
     uint64_t line;
@@ -783,7 +766,6 @@ void test_backward_host_ids(Env& env) {
 // while the first still runs
 void test_backward_job_queue(Env& env) {
   Bench bench(env);
-  if (!write_ports_present(env)) return;
   const msm::MapEntry entry = place_table(bench, 150, 64, {{32, Tier::kOffChip, RowFormat::kBf16}});
   uint32_t tag = 0xA400;
   for (uint32_t round = 0; round < 20; ++round) {
@@ -815,7 +797,6 @@ void random_backward(Env& env, bool errors) {
   env.traffic.table_b_latency_max = random.range(1, 300);
   env.traffic.stream_tready = 0.3 + 0.7 * random.below(100) / 100.0;
   Bench bench(env);
-  if (!write_ports_present(env)) return;
   const RowFormat formats[] = {RowFormat::kFp32, RowFormat::kBf16, RowFormat::kFp16};
   std::vector<msm::MapEntry> entries;
   const uint32_t tables = 3;
@@ -924,7 +905,6 @@ void test_perf_backward(Env& env) {
   env.traffic.host_fixed_cycles = 400;
   env.traffic.stream_tready = 1.0;
   Bench bench(env);
-  if (!write_ports_present(env)) return;
   Workload& work = bench.work;
   const uint32_t tables = 26;
   const uint32_t rows_per_table = 1u << 20;

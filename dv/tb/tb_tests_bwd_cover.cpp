@@ -38,14 +38,12 @@ void trace_ports(Env& env, PortTrace& trace) {
     if (t.m_axi_tbl1_arvalid && t.m_axi_tbl1_arready) {
       trace.reads.push_back({env.now(), t.m_axi_tbl1_araddr / 64, t.m_axi_tbl1_arlen + 1u});
     }
-#ifdef TB_BWD_PORTS
     if (t.m_axi_tbl0_awvalid && t.m_axi_tbl0_awready) {
       trace.writes.push_back({env.now(), t.m_axi_tbl0_awaddr / 64, t.m_axi_tbl0_awlen + 1u});
     }
     if (t.m_axi_tbl1_awvalid && t.m_axi_tbl1_awready) {
       trace.writes.push_back({env.now(), t.m_axi_tbl1_awaddr / 64, t.m_axi_tbl1_awlen + 1u});
     }
-#endif
   };
 }
 
@@ -74,7 +72,6 @@ void test_backward_staging_long_onchip(Env& env) {
   env.traffic.table_latency_min = 400;
   env.traffic.table_latency_max = 600;
   Bench bench(env);
-  if (!write_ports_present(env)) return;
   // rows 17 apart, so that every state line holds one trained row
   const uint32_t spacing = 17;
   const uint32_t bags = 40;
@@ -150,7 +147,6 @@ void test_backward_staging_long_offchip(Env& env) {
   env.traffic.table_awready = 0.0;
   env.traffic.table_wready = 0.0;
   Bench bench(env);
-  if (!write_ports_present(env)) return;
   const msm::MapEntry entry = place_table(
       bench, 201, 128, {{64, Tier::kOffChip, RowFormat::kBf16}, {32, Tier::kOffChip, RowFormat::kFp16}});
   // references of its own for every row, so that no read merges and the
@@ -194,7 +190,6 @@ void test_backward_staging_long_offchip(Env& env) {
 // so that reference chunks of 1,024 end inside, at and just past a bag
 void test_backward_long_bags(Env& env) {
   Bench bench(env);
-  if (!write_ports_present(env)) return;
   const msm::MapEntry mixed = place_table(
       bench, 202, 16, {{16, Tier::kOffChip, RowFormat::kFp32}, {16, Tier::kOnChip, RowFormat::kFp16}});
   place_table(bench, 203, 32, {{24, Tier::kOffChip, RowFormat::kBf16}});
@@ -242,7 +237,6 @@ void test_backward_long_bags(Env& env) {
 // rows reads the states the first one wrote.
 void test_backward_state_lines(Env& env) {
   Bench bench(env);
-  if (!write_ports_present(env)) return;
   Workload& work = bench.work;
   const msm::MapEntry a = place_table(
       bench, 204, 64, {{30, Tier::kOffChip, RowFormat::kBf16}, {10, Tier::kOnChip, RowFormat::kBf16}});
@@ -330,7 +324,6 @@ void test_backward_write_id_pool(Env& env) {
   env.traffic.table_b_latency_min = 2000;
   env.traffic.table_b_latency_max = 2500;
   Bench bench(env);
-  if (!write_ports_present(env)) return;
   // six pages of rows, so both ports take writes
   place_table(bench, 208, 16, {{384, Tier::kOffChip, RowFormat::kFp32, 1}});
   GradientTable table;
@@ -430,7 +423,6 @@ SkipTable skip_table(Bench& bench, uint32_t number) {
 // checked before the next job starts
 void test_backward_skip_causes(Env& env) {
   Bench bench(env);
-  if (!write_ports_present(env)) return;
   const uint32_t number = 209;
   const SkipTable layout = skip_table(bench, number);
   std::vector<uint32_t> offchip = layout.offchip_rows;

@@ -29,11 +29,7 @@ DV_POOL_TESTS := random_mix fp32_rows fp16_rows int8_rows mean_pool weighted_poo
 DV_GRAD_TESTS := backward_formats backward_every_sample backward_duplicate_refs random_backward_stream backward_long_bags
 DV_RTL_FILES := -f rtl/msm_top.f -f rtl/macros/macros.f
 
-# the table ports' write channels and the release 2 register map, once the
-# block's port list has them
-DV_BWD_PORTS := $(shell grep -q 'm_axi_tbl0_awvalid' rtl/msm_top.sv 2>/dev/null && echo -DTB_BWD_PORTS)
-
-DV_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -ffp-contract=off $(DV_BWD_PORTS)
+DV_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -ffp-contract=off
 DV_MODEL_SRC := $(addprefix $(DV_DIR)/model/,msm_fp.cpp msm_memory.cpp msm_model.cpp msm_backward.cpp \
 	msm_regs_model.cpp msm_sched_model.cpp msm_spec.cpp)
 DV_TB_SRC := $(addprefix $(DV_DIR)/tb/,tb_main.cpp tb_env.cpp tb_workload.cpp tb_scenario.cpp tb_backdoor.cpp \
