@@ -462,6 +462,69 @@ below.
      - 241 to 343 cycles a seed with two skip terms, and the log overflowed
        on every seed
 
+FP8 row formats
+===============
+
+The tests of ``dv/tb/tb_tests_fp8.cpp`` write the bytes of every FP8 row
+themselves and fill the rest of each row's lines at random, so that bytes
+past ``D`` must be ignored. The expected vectors, log entries and counters
+come from the reference model, and the pooled vectors of the data tests are
+also checked against float64 sums (``DV_POOL_TESTS``). The register tests
+compare every read with the model and with the values committed.
+
+.. list-table:: Top-level FP8 tests
+   :header-rows: 1
+   :widths: 24 42 34
+
+   * - Test
+     - Drives
+     - Checked
+   * - ``fp8_encodings``
+     - one 256-element table of each format at offsets -16, 0 and 15, four
+       rows on each tier: all 256 codes in element order, the same with the
+       sign flipped, random finite codes, and all codes in reverse order.
+       Single-row bags, bags across both tiers, cancelling pairs, empty bags
+       and bags of 6 and 11 rows, in sum, mean and weighted sum, one job
+       with FP32 and one with BF16 output
+     - every vector bit for bit, so every zero, subnormal, normal, largest
+       finite value, NaN and E5M2 infinity is seen alone in its lane
+   * - ``fp8_row_lengths``
+     - D of 1, 63, 64, 65, 128, 129, 192 and 256 (one to four lines), E4M3
+       and E5M2 ranges on both tiers, random offsets, FP32 and BF16 output
+     - as above
+   * - ``fp8_mixed_formats``
+     - all six formats in one table on both tiers, at offsets 15, -16 and
+       -7, single rows of each range and bags across the formats
+     - the FP32, BF16, FP16 and INT8 rows unscaled by the offset
+   * - ``fp8_duplicate_rows``
+     - 40 bags over 13 FP8 rows, one row in a third of all references, a
+       row repeated within a bag, offsets -16 and 15
+     - as above, with rows merged in flight
+   * - ``fp8_memory_mode``
+     - mean and weighted sum of both formats with BF16 output, written to
+       memory
+     - vectors and poison bitmap in memory
+   * - ``fp8_format_refused``
+     - commits with ``fmt`` 6 or 7 in the first or last valid range, with
+       ``count`` 3 and 16, then ``fmt`` 6 and 7 in every range at or beyond
+       ``count``
+     - SLVERR, ``MAP_CMD`` and the entry read back unchanged and a job on
+       the table unchanged. Beyond ``count`` the commit is accepted and the
+       word reads back as written.
+   * - ``fp8_exp_offset``
+     - ``MAP_META`` writes, commits with ``exp_offset`` -16, -1, 0, 15 and a
+       random value in both copies
+     - ``ID`` 0x4D534D03, ``exp_offset`` 0 after reset and read back
+       through ``MAP_CMD``, meta 0 for an entry never committed
+   * - ``fp8_backward_skip``
+     - an SGD and an Adagrad job over a table with BF16, FP32, E4M3 and
+       E5M2 ranges on both tiers
+     - every FP8 target skipped with ``target_fmt`` (log entry,
+       ``ROWS_SKIPPED``, row unwritten) and the other targets updated
+
+``fp8_encodings``, ``fp8_row_lengths``, ``fp8_format_refused``,
+``fp8_exp_offset`` and ``fp8_backward_skip`` also run at the reduced size.
+
 Coverage
 ========
 

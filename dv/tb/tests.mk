@@ -20,12 +20,14 @@ DV_REDUCED_TESTS := registers random_mix random_errors duplicate_rows row_errors
 	ecc_scrub_write_lines ecc_mixed_load_read ecc_write_strobes ring_wrap_ownership reset_ports_quiet sched_window \
 	sched_tag_wrap backward_formats backward_staging backward_one_beat_rows backward_reset random_backward_stream \
 	random_backward_errors backward_staging_long_onchip backward_staging_long_offchip backward_long_bags \
-	backward_state_lines backward_write_id_pool backward_skip_causes
+	backward_state_lines backward_write_id_pool backward_skip_causes fp8_encodings fp8_row_lengths \
+	fp8_format_refused fp8_exp_offset fp8_backward_skip
 DV_REDUCED_SEEDS ?= 2 3 4 5
 
 # tests whose pooled vectors are also checked against float64 sums, and the
 # backward tests whose aggregated gradients are
-DV_POOL_TESTS := random_mix fp32_rows fp16_rows int8_rows mean_pool weighted_pool
+DV_POOL_TESTS := random_mix fp32_rows fp16_rows int8_rows mean_pool weighted_pool fp8_encodings fp8_row_lengths \
+	fp8_mixed_formats fp8_memory_mode
 DV_GRAD_TESTS := backward_formats backward_every_sample backward_duplicate_refs random_backward_stream backward_long_bags
 DV_RTL_FILES := -f rtl/msm_top.f -f rtl/macros/macros.f
 
@@ -36,7 +38,7 @@ DV_TB_SRC := $(addprefix $(DV_DIR)/tb/,tb_main.cpp tb_env.cpp tb_workload.cpp tb
 	tb_tests.cpp tb_tests_jobs.cpp tb_tests_ecc.cpp tb_tests_cover.cpp tb_tests_review.cpp tb_tests_access.cpp \
 	tb_tests_sched.cpp tb_tests_handshake.cpp)
 DV_TB_SRC += $(DV_DIR)/tb/tb_tests_features.cpp $(DV_DIR)/tb/tb_backward.cpp $(DV_DIR)/tb/tb_tests_backward.cpp \
-	$(DV_DIR)/tb/tb_tests_bwd_cover.cpp
+	$(DV_DIR)/tb/tb_tests_bwd_cover.cpp $(DV_DIR)/tb/tb_tests_fp8.cpp
 DV_HEADERS := $(wildcard $(DV_DIR)/model/*.h $(DV_DIR)/tb/*.h)
 
 DV_VERILATOR_FLAGS := --cc --exe --build --assert -Wno-fatal --x-assign unique --x-initial unique \
