@@ -310,6 +310,8 @@ void test_fp8_format_refused(Env& env) {
                         r, count, resp);
           env.error(text);
         }
+        env.read_checked(msm::reg::kMapMeta);
+        env.read_checked(msm::reg::kMapStage + 4 * (3 * r + 2));
         env.read_checked(msm::reg::kMapCmd);
         const uint32_t command_after = env.read(msm::reg::kMapCmd);
         if ((command_after & 0x3FF) != (command_before & 0x3FF)) {
