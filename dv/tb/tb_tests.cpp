@@ -1292,7 +1292,6 @@ void test_random_mix(Env& env) {
   start(env);
   Workload work(env);
   Random& random = env.random();
-  const RowFormat formats[] = {RowFormat::kFp32, RowFormat::kBf16, RowFormat::kFp16, RowFormat::kInt8};
   // every map is written before the first job is queued, since a queued
   // job locks its copy
   std::vector<msm::JobDesc> jobs;
@@ -1300,7 +1299,8 @@ void test_random_mix(Env& env) {
     Scenario scenario;
     scenario.tables = random.range(1, 6);
     scenario.batch = random.range(1, 6);
-    scenario.format = formats[random.below(4)];
+    scenario.format = random_format(env);
+    scenario.exp_offsets = {random_exp_offset(env), random_exp_offset(env), random_exp_offset(env)};
     scenario.modes = {static_cast<PoolMode>(random.below(3)), static_cast<PoolMode>(random.below(3))};
     scenario.bf16_out = random.chance(0.5);
     scenario.memory_mode = random.chance(0.4);
@@ -1348,13 +1348,13 @@ void test_random_errors(Env& env) {
   Workload work(env);
   Random& random = env.random();
   env.traffic.stream_tready = 0.4 + 0.6 * (random.below(100) / 100.0);
-  const RowFormat formats[] = {RowFormat::kFp32, RowFormat::kBf16, RowFormat::kFp16, RowFormat::kInt8};
   std::vector<msm::JobDesc> jobs;
   for (uint32_t j = 0; j < 3; ++j) {
     Scenario scenario;
     scenario.tables = random.range(1, 5);
     scenario.batch = random.range(2, 10);
-    scenario.format = formats[random.below(4)];
+    scenario.format = random_format(env);
+    scenario.exp_offsets = {random_exp_offset(env), random_exp_offset(env), random_exp_offset(env)};
     scenario.modes = {static_cast<PoolMode>(random.below(3)), static_cast<PoolMode>(random.below(3))};
     scenario.memory_mode = random.chance(0.4);
     scenario.bf16_out = random.chance(0.5);

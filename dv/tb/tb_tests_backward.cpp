@@ -798,6 +798,9 @@ void random_backward(Env& env, bool errors) {
   env.traffic.stream_tready = 0.3 + 0.7 * random.below(100) / 100.0;
   Bench bench(env);
   const RowFormat formats[] = {RowFormat::kFp32, RowFormat::kBf16, RowFormat::kFp16};
+  // rows of these ranges are pooled by the forward jobs and skipped as
+  // targets of the backward ones
+  const RowFormat untrained[] = {RowFormat::kInt8, RowFormat::kE4m3, RowFormat::kE5m2};
   std::vector<msm::MapEntry> entries;
   const uint32_t tables = 3;
   for (uint32_t t = 0; t < tables; ++t) {
@@ -808,10 +811,14 @@ void random_backward(Env& env, bool errors) {
       RangePlan range;
       range.rows = random.range(4, tier_scaled(24));
       range.tier = random.chance(0.5) ? Tier::kOnChip : Tier::kOffChip;
-      range.format = random.chance(0.1) ? RowFormat::kInt8 : formats[random.below(3)];
+      if (random.chance(0.15)) {
+        range.format = untrained[random.below(env.fp8_draws ? 3 : 1)];
+      } else {
+        range.format = formats[random.below(3)];
+      }
       plan.push_back(range);
     }
-    entries.push_back(place_table(bench, 130 + t, dim, plan));
+    entries.push_back(bench.place(130 + t, dim, plan, 0, random_exp_offset(env)));
   }
   bench.work.flush_tier();
 
