@@ -1506,6 +1506,7 @@ void Env::complete_through(uint32_t consumer) {
         host.memory.read(result.desc.out_addr + 64 * first, out.data(), out.size());
         dump_vector(job.dump[v], out.data(), out.size());
       }
+      bool described = false;
       for (const auto& vector : result.vectors) {
         for (uint32_t b = 0; b < vector.beats; ++b, ++beat) {
           const uint64_t address = result.desc.out_addr + 64 * beat;
@@ -1513,10 +1514,15 @@ void Env::complete_through(uint32_t consumer) {
           uint8_t data[64];
           host.memory.read(address, data, 64);
           if (std::memcmp(data, &vector.data[64ull * b], 64) != 0) {
-            std::snprintf(text, sizeof text, "job %u memory vector sample %u position %u beat %u differs at 0x%llx",
-                          result.desc.tag, vector.sample, vector.position, b,
+            std::snprintf(text, sizeof text,
+                          "job %u memory vector sample %u position %u (table %u, n %u) beat %u differs at 0x%llx",
+                          result.desc.tag, vector.sample, vector.position, vector.table, vector.length, b,
                           static_cast<unsigned long long>(address));
             error(text);
+            if (!described) {
+              described = true;
+              describe_bag(result.desc.copy, vector);
+            }
           }
         }
       }
@@ -1686,7 +1692,8 @@ void Env::check_counters() {
 
 void Env::describe_bag(unsigned copy, const msm::ExpectedVector& vector) {
   const msm::MapEntry& entry = model.map(copy, vector.table);
-  std::printf("  bag of table %u (copy %u, D %u, %u ranges):", vector.table, copy, entry.dim, entry.count);
+  std::printf("  bag of table %u (copy %u, D %u, %u ranges, exp_offset %d):", vector.table, copy, entry.dim, entry.count,
+              entry.exp_offset);
   for (uint32_t index : vector.indices) {
     const msm::RowLookup row = model.lookup(entry, index);
     std::printf(" %u:%s%llx%s", index, row.tier == msm::Tier::kOnChip ? "on@" : "off@",
