@@ -71,6 +71,15 @@ A ``MAP_CMD`` write sends one ``map_cmd_t`` to the placement map and holds
 its write response until ``o_rsp_valid`` returns. A read-back loads the
 response meta and word into the staging registers.
 
+The commit check of the staged entry (``D`` above 256, count above 16, or a
+range below the count with format 6 or 7) is registered every cycle from the
+staging flops. It reads the count and the top two format bits of each range,
+not the whole 1,536-bit word. The flop lags the staging registers by one
+cycle, which is safe because the write state machine executes a ``MAP_CMD``
+write no earlier than the third cycle after any staging write or read-back.
+The copy-in-use reduction stays combinational in the execute cycle, since
+the ring can change in any cycle.
+
 ``msm_regs`` only connects three modules. The access module decodes each
 write into a strobe for its target and selects each read from the words that
 the other two present.
@@ -93,10 +102,12 @@ the other two present.
 Placement map (``msm_placement``)
 ---------------------------------
 
-Each copy holds, per table, the meta (``D`` and range count) in flops reset
-to zero and the 1,536-bit range word in a single-port RAM of 512 words (both
-copies), built from twelve 256 x 256 macros. A lookup returns meta and word
-exactly two cycles after the request handshake with no backpressure. A map
+Each copy holds, per table, the meta (``D``, range count and FP8 exponent
+offset, the fields of ``map_meta_t``) in flops reset to zero and the
+1,536-bit range word in a single-port RAM of 512 words (both copies), built
+from twelve 256 x 256 macros. A lookup returns meta and word exactly two
+cycles after the request handshake with no backpressure. The front end takes
+the exponent offset from the returned meta (``o_lkp_meta.exp_offset``). A map
 command takes the RAM in the cycle after it is first offered, and lookups
 are refused in that cycle only, so neither ready depends on a valid of the
 other side. Commands complete within a few cycles.
@@ -109,7 +120,9 @@ the next while the previous one drains. For the job on offer it checks ``T``
 and ``B``. Unless ``T`` is outside 1 to 256 or ``B`` is 0, it then reads the
 whole table list into one half of the table-descriptor RAM and looks up the
 meta of every listed table in the job's copy. Only then does it take the job and send the job record to the output stage, either with
-``vectors = B * T`` or with the abort cause. If the offer is withdrawn first
+``vectors = B * T`` or with the abort cause. The product is kept in
+carry-save form from a tree of 3:2 compressors (``msm_csa_tree``), and its
+final add is made in a later cycle. If the offer is withdrawn first
 (stop or enable low), the front end waits for the list beats it has asked
 for and for their lookups, discards them and leaves the job in the ring. No
 list read starts while the offer is withdrawn. When the offer returns, the
@@ -183,8 +196,11 @@ up to two indices per cycle against the 16 range bounds and computes tier,
 line, line count and format in a seven-stage pipeline (``msm_row_locate``):
 the compares, the range select, the offset within the range, the 32 by 16
 multiply and the base add reduced to carry-save form, the low half of the
-line address, its high half and the address checks. It tags each row with its bag
-slot, its ordinal on its tier and a last-on-tier flag. To know the flag, the
+line address, its high half and the address checks. The 16 partial products
+and the base are reduced by the same compressor tree as the job's vector
+count (``msm_csa_tree``). It tags each row with its bag slot, its ordinal on
+its tier, a last-on-tier flag and the table's ``exp_offset`` from the map
+meta, which the reducer applies to FP8 rows only. To know the flag, the
 most recent row of each tier is held back one step. At most one row per tier
 leaves per cycle, each tier in index order. Bag boundaries cost no cycle and
 a zero-length bag costs one. After the bag's last index the close record goes
@@ -195,6 +211,18 @@ Bag slots are a ring of 64. The front end holds a credit count of free slots
 ``o_slot_free`` pulse of the merger. A bag is admitted at its placement
 lookup, so bags whose indices are still being read hold no slot. The slot number is the bag's sequence
 number modulo 64.
+
+``msm_frontend`` holds the job intake (``msm_fe_job``), the reset gate of
+its ports and the job's log entry, and is split into four parts along the
+paths above. ``msm_fe_streams`` contains the host manager (``msm_fe_fetch``),
+the index and weight fetches (``msm_fe_elem``) and the steering of the
+offsets, indices and weights streams between the forward and backward walks.
+``msm_fe_fwd`` is the forward bag path: offsets fetch (``msm_fe_offs``), bag
+walk (``msm_fe_bag``), classification (``msm_fe_classify``) and dispatch
+(``msm_fe_dispatch``). ``msm_fe_pl_select`` shares the placement lookup port
+between the table checks, the backward walk and the classification, in that
+order of priority, and returns each answer to the requester it belongs to.
+``msm_fe_bwd`` is the backward path (see Training backward path).
 
 Lookahead scheduler (``msm_sched``)
 -----------------------------------
@@ -277,7 +305,8 @@ The read engine turns each fresh row into one AR burst of ``lines`` beats on
 the row's port. Requests enter through a skid buffer and reach their port a
 cycle after they are taken, so the request ready comes from a flop and not
 from the port that the request names. Each port keeps a 128-entry ID free
-list. An ID maps to the row's landing slot and first ring line and is freed
+list (``msm_rde_ids``), which a counter fills with every ID after reset. The
+port takes no request until the list is full. An ID maps to the row's landing slot and first ring line and is freed
 at RLAST, which also pulses ``o_id_ret`` for the scheduler. Responses are
 accepted out of order across IDs. Each beat goes to the landing buffer with
 its slot and ring line, and RREADY follows the landing buffer's ready through
@@ -358,11 +387,22 @@ The reducer has 64 FP32 lanes. Its pipeline is format unpack, INT8 dequantize
 (exact multiply, rounded add), weight multiply (two stages), and the
 accumulate add (three stages) into partial ``ord mod 4`` of the bag. The
 first stage of the multiply reduces the 24 partial products to carry-save
-form, and the second does the carry-propagate add, normalization and
-rounding, so the two stages have similar depth. Each
+form in the front end's compressor tree (``msm_csa_tree``), and
+the second does the carry-propagate add, normalization and rounding, so the
+two stages have similar depth. The multiplier and the optimizer's divider
+take each operand's exponent, significand and NaN, infinity and zero flags
+from one shared module (``msm_fp32_operand``). Each
 input beat carries two lines, so BF16 and FP16 rows fill 64 lanes a cycle and
 FP32 rows 32. INT8 rows are staged until their last line, which holds the
-scale and bias, has arrived. Because the four partials of a bag are updated
+scale and bias, has arrived. An E4M3 or E5M2 element is a byte, so one line
+fills the 64 lanes. The unpack register takes an FP8 beat whole, sends its
+first line to the lanes, and in the next cycle moves the second line down and
+sends it while the input waits, unless the row ends in the first line. An FP8
+row therefore takes ``ceil(D/64)`` lane cycles (two for a 128-element row).
+The unpack adds the table's exponent offset to the element's exponent and
+normalizes a subnormal encoding with a three-bit leading-zero count. No
+multiply or rounding is needed, and the INT8 product keeps the last select
+of the unpack stage to itself. Because the four partials of a bag are updated
 in rotation and an add takes three cycles, consecutive rows of a bag never
 wait on each other's result. When the bag's last row on the path is done,
 the partials are combined as ``(p0 + p1) + (p2 + p3)`` and sent to the
@@ -435,10 +475,13 @@ go to a table RAM of their own (``msm_fe_bwd_tables``). The walk
 the unique-row array on host ID 4 and the offsets on the offsets stream, one
 element per cycle from each. Each unique row passes the row checks beside a
 placement lookup of its table's map word, which gives the target's tier, line,
-line count and format. A row that fails a check is logged at once and counted
-as skipped. A row that passes becomes a bag. The dispatcher
+line count and format. A target in an INT8, E4M3 or E5M2 range cannot be
+trained and fails the ``target_fmt`` check. A row that fails a check is
+logged at once and counted as skipped. A row that passes becomes a bag. The dispatcher
 (``msm_fe_bwd_disp``) pushes the bag's update record to the optimizer, takes a
 bag slot, and sends the target, the state line and the gradient rows. The
+target carries its table's ``exp_offset`` as a forward row does, and the state
+and gradient rows carry 0. The
 references and factors of a bag are fetched on the indices and weights
 streams in chunks of up to 1,024 (``msm_fe_chunk``). The walk runs up to 128
 records ahead of dispatch, and while a stream is behind, the reference runs
@@ -528,7 +571,8 @@ Read engine, scheduler and tier
 -------------------------------
 
 Each table port of the read engine has a write side (``msm_rde_wr``): a
-64-entry ID free list, an AW queue, a W queue in AW order, and the burst's
+64-entry ID free list of the same module as the read side's, which takes
+each ID back with its response, an AW queue, a W queue in AW order, and the burst's
 log information stored per ID and returned with its response. The beats of
 one burst follow each other on the engine's single write input, which is
 steered to the port named by the burst's first beat. The scheduler issues

@@ -659,8 +659,8 @@ Exclusions
      - Generated constant table of 1,024 reciprocals, one case item per bag
        length. The tests reach the lengths they use, and every mean-pool
        result checks the entries it reads against the model.
-   * - function ``tree_levels`` of ``msm_fp32_mul.sv``, ``msm_row_locate.sv``
-       and ``msm_fe_job.sv``, ``msm_fe_fetch.sv`` function ``stream_depth``
+   * - function ``tree_levels`` of ``msm_csa_tree.sv``, ``msm_fe_fetch.sv``
+       function ``stream_depth``
      - Constant functions evaluated at elaboration. Verilator folds them, so
        their counters never run.
    * - ``default`` arms of the state machines in ``msm_fe_job``,
@@ -1077,8 +1077,9 @@ burst limit. ``rde.wlcover`` reaches, under the same bounds, an ID held for
 so both bounds are tight and the bounds on the environment leave the pools
 reachable in full.
 
-Each property is also a concurrent assertion in ``msm_rde_wr``, which the
-read engine's unit test and every top-level test run:
+Each property is also a concurrent assertion in ``msm_rde_wr`` or in its ID
+free list (``msm_rde_ids``), which the read engine's unit test and every
+top-level test run:
 
 .. list-table::
    :header-rows: 1
@@ -1433,8 +1434,9 @@ not part of ``make prove``:
      - Fails
    * - none
      - a write response puts back the ID at the head of the free list
-       instead of its own (``free_id`` for ``b_id`` in ``free_push_id``), so
-       that ID is handed out twice while the other is lost
+       instead of its own (``o_free_id`` for ``i_ret_id`` in
+       ``free_push_id`` of ``msm_rde_ids``), so that ID is handed out twice
+       while the other is lost
      - ``rde.wbmc``, 24 cycles
      - ``f_return``, step 8
    * - ``p07``
@@ -1487,6 +1489,15 @@ in proportion to each unit's lines. The second set (``m31`` to ``m60``, and
 ``m61`` for a row whose line left with a refactoring) gives fixed shares to
 the units the first set left thin. Rows ``m62`` to ``m64`` are restored rows,
 not draws, and ``p01`` to ``p04`` are the planted proof faults.
+
+Each row also holds a context, a hash of the two nearest lines of code above
+and below its line, with comments and spacing left out. The runner plants a
+row only where its old text and its context both match, exactly once in the
+file, and otherwise reports the row as not applicable, which leaves it open.
+The line number is only reported. The draw records the context at the drawn
+revision, and ``scripts/mutants.py context --only <id>`` records it again for
+a row moved by hand onto the line that now does its job. ``make mutants-dry``
+plants every row in this way without building anything.
 
 ``make mutants`` runs every row, in CI as well, and ends with the number of
 rows killed, proved equivalent, waived and open. A row of the top-level tests
@@ -1617,11 +1628,48 @@ their new line numbers. ``m30``'s text also stands on the reset line of the
 same register, where the runner found it first after the lines moved. Placed
 there, it survived the first CI run of the whole table on the integrated
 RTL, so its line number now names the job start's copy, on which it was
-drawn, and there ``memory_mode`` kills it. The runner trusts a row's line
-number whenever the old text stands on that line, so a row whose text occurs
-more than once can land on the wrong copy when lines move. A check of every
-row's surrounding lines against the release 1.0 RTL found no other such
-row.
+drawn, and there ``memory_mode`` kills it. The runner then trusted a row's
+line number whenever the old text stood on that line, so a row whose text
+occurs more than once could land on the wrong copy when lines moved. A check
+of every row's surrounding lines against the release 1.0 RTL found no other
+such row. The runner now checks each row's context instead.
+
+Rows moved by the shared modules
+--------------------------------
+
+The compressor tree, the FP32 operand fields and the read engine's ID free
+list became shared modules (``msm_csa_tree``, ``msm_fp32_operand`` and
+``msm_rde_ids``). Eight rows follow their lines with the same fault.
+
+- ``m61`` drops the remainder term of the level count, which now lies in
+  ``rtl/common/msm_csa_tree.sv``, so the fault reaches the job intake and
+  the row locate as well as the multiplier.
+- ``m31`` inverts the compare that finds every ID home, now in
+  ``msm_rde_ids``, so the fault reaches the write sides as well as the read
+  ports.
+- ``p01`` returns an ID on every beat through the read port's
+  ``id_return``, which the shared free list takes.
+- ``p08`` adds ``&& free_valid`` to the same ready, whose init flag is now
+  the free list's output (``init_done``).
+- ``m29``, ``m37``, ``m48`` and ``m66`` keep their text at new line numbers.
+
+On the moved lines, ``scripts/mutants.py run --only m37 m61 m66 p01 p08``
+killed every row with the test its row names, and ``m31``, planted by the
+runner into a copy built by the Verilator testbench, fails ``registers`` at
+seed 1. ``m29`` and ``m48`` did not run again, because only their line
+numbers changed. The proofs of ``m58`` and ``m77`` read the new modules and
+still pass (``scripts/mutants.py eqy --only m58 m77``).
+
+When the context column was filled, 39 rows whose lines had moved in earlier
+changes took the line number of their text's only copy in the file.
+
+The split of ``msm_frontend`` and the FP8 fields moved eight front-end rows
+again, each with its fault. ``m02`` and ``m07`` now stand in
+``msm_fe_pl_select``, where the requester select drives the lookup ports
+directly, so ``m02`` puts ``i_cls_valid`` on the check arm and ``m07`` turns
+``o_pl_req_valid && i_pl_req_ready`` into ``||``. ``m75``'s text took the
+realigned spacing of the log select. ``m09``, ``m19``, ``m70``, ``m77`` and
+``m79`` keep their text at new line numbers.
 
 Equivalent rows
 ---------------
@@ -1786,7 +1834,7 @@ line number names the record ready's copy.
      - killed
      - ``optim-test``
    * - ``m70``
-     - ``msm_fe_bwd_disp.sv:409``
+     - ``msm_fe_bwd_disp.sv:410``
      - control
      - the off-chip queue count keeps its pop (``- 1'b1`` dropped)
      - killed
@@ -1816,7 +1864,7 @@ line number names the record ready's copy.
      - killed
      - ``backward_formats``
    * - ``m75``
-     - ``msm_frontend.sv:864``
+     - ``msm_frontend.sv:632``
      - datapath
      - the log select's arms swapped
      - killed
@@ -1828,7 +1876,7 @@ line number names the record ready's copy.
      - killed
      - ``fpu-opt-test``
    * - ``m77``
-     - ``msm_fe_pkg.sv:111``
+     - ``msm_fe_pkg.sv:112``
      - datapath
      - ``diff[JOB_CNT_W-1]`` to ``diff[JOB_CNT_W-2]`` in ``count_reached``
      - equivalent
@@ -1840,7 +1888,7 @@ line number names the record ready's copy.
      - killed
      - ``optim-test``
    * - ``m79``
-     - ``msm_fe_bwd_walk.sv:298``
+     - ``msm_fe_bwd_walk.sv:299``
      - datapath
      - the offsets pair index's reset value ``1'b0`` to ``1'b1``
      - killed

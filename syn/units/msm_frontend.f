@@ -4,6 +4,7 @@ rtl/common/msm_skid.sv
 rtl/common/msm_fifo.sv
 rtl/common/msm_ram_sp.sv
 rtl/common/msm_ram_1r1w.sv
+rtl/common/msm_csa_tree.sv
 rtl/msm_row_locate.sv
 rtl/msm_fe_bag.sv
 rtl/msm_fe_classify.sv
@@ -18,4 +19,7 @@ rtl/msm_fe_bwd_tables.sv
 rtl/msm_fe_bwd_walk.sv
 rtl/msm_fe_bwd_disp.sv
 rtl/msm_fe_bwd.sv
+rtl/msm_fe_streams.sv
+rtl/msm_fe_fwd.sv
+rtl/msm_fe_pl_select.sv
 rtl/msm_frontend.sv
