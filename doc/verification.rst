@@ -523,7 +523,10 @@ compare every read with the model and with the values committed.
        ``ROWS_SKIPPED``, row unwritten) and the other targets updated
 
 ``fp8_encodings``, ``fp8_row_lengths``, ``fp8_format_refused``,
-``fp8_exp_offset`` and ``fp8_backward_skip`` also run at the reduced size.
+``fp8_exp_offset`` and ``fp8_backward_skip`` also run at the reduced size. On
+the block with the FP8 formats every FP8 test passed on seeds 1 to 7 at full
+size, the five above passed on seed 1 at the reduced size, and the four data
+tests passed the pooled-result check on seed 1.
 
 Coverage
 ========
