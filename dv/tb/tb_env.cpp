@@ -317,7 +317,6 @@ void TableMemory::drive() {
     *pins_.rvalid = 0;
   }
 
-#ifdef TB_BWD_PORTS
   // write data may come ahead of its address; a few such beats are taken
   constexpr size_t kBeatsAhead = 16;
   const bool fixed = traffic.table_fixed_latency;
@@ -342,7 +341,6 @@ void TableMemory::drive() {
   } else {
     *pins_.bvalid = 0;
   }
-#endif
 }
 
 void TableMemory::sample() {
@@ -394,7 +392,6 @@ void TableMemory::sample() {
     presenting_.reset();
   }
 
-#ifdef TB_BWD_PORTS
   const std::string prefix = "tbl" + std::to_string(port_);
   aw_check_.sample(env_, *pins_.awvalid, awready_,
                    {*pins_.awid, *pins_.awaddr, *pins_.awlen, *pins_.awsize, *pins_.awburst});
@@ -446,7 +443,6 @@ void TableMemory::sample() {
     ++write_responses;
     env_.note_write_response(port_, response.id);
   }
-#endif
 }
 
 // beats are given to the accepted write addresses in order; a burst with
@@ -848,7 +844,6 @@ Env::Env(uint64_t seed, const std::vector<std::string>& plusargs)
   context_->randSeed(static_cast<int>(seed & 0x7FFFFFFF));
   top_ = std::make_unique<Vmsm_top>(context_.get(), "top");
   Vmsm_top& t = *top_;
-#ifdef TB_BWD_PORTS
 #define TB_TABLE_PINS(p)                                                                                        \
   TablePins {                                                                                                   \
     &t.m_axi_##p##_arid, &t.m_axi_##p##_araddr, &t.m_axi_##p##_arlen, &t.m_axi_##p##_arsize,                    \
@@ -860,15 +855,6 @@ Env::Env(uint64_t seed, const std::vector<std::string>& plusargs)
         &t.m_axi_##p##_wready, &t.m_axi_##p##_bid, &t.m_axi_##p##_bresp, &t.m_axi_##p##_bvalid,                 \
         &t.m_axi_##p##_bready                                                                                   \
   }
-#else
-#define TB_TABLE_PINS(p)                                                                                        \
-  TablePins {                                                                                                   \
-    &t.m_axi_##p##_arid, &t.m_axi_##p##_araddr, &t.m_axi_##p##_arlen, &t.m_axi_##p##_arsize,                    \
-        &t.m_axi_##p##_arburst, &t.m_axi_##p##_arvalid, &t.m_axi_##p##_arready, &t.m_axi_##p##_rid,             \
-        &t.m_axi_##p##_rdata, &t.m_axi_##p##_rresp, &t.m_axi_##p##_rlast, &t.m_axi_##p##_rvalid,                \
-        &t.m_axi_##p##_rready                                                                                   \
-  }
-#endif
   table0.bind(TB_TABLE_PINS(tbl0));
   table1.bind(TB_TABLE_PINS(tbl1));
 #undef TB_TABLE_PINS
@@ -880,6 +866,7 @@ Env::Env(uint64_t seed, const std::vector<std::string>& plusargs)
   t.i_rst_n = 0;
   for (const auto& arg : plusargs) {
     if (arg.rfind("+set=", 0) == 0) parse_settings(arg.substr(5));
+    if (arg == "+fp8=0") fp8_draws = false;
     if (arg.rfind("+reset_cycles=", 0) == 0) {
       reset_length = static_cast<uint32_t>(std::strtoul(arg.c_str() + 14, nullptr, 10));
       if (reset_length == 0) error("+reset_cycles must be at least 1");
@@ -1044,11 +1031,9 @@ void Env::check_reset_outputs() {
       {"s_axi_load_bvalid", t.s_axi_load_bvalid},   {"s_axi_load_arready", t.s_axi_load_arready},
       {"s_axi_load_rvalid", t.s_axi_load_rvalid},   {"m_axis_out_tvalid", t.m_axis_out_tvalid},
       {"o_irq", t.o_irq},
-#ifdef TB_BWD_PORTS
       {"m_axi_tbl0_awvalid", t.m_axi_tbl0_awvalid}, {"m_axi_tbl0_wvalid", t.m_axi_tbl0_wvalid},
       {"m_axi_tbl0_bready", t.m_axi_tbl0_bready},   {"m_axi_tbl1_awvalid", t.m_axi_tbl1_awvalid},
       {"m_axi_tbl1_wvalid", t.m_axi_tbl1_wvalid},   {"m_axi_tbl1_bready", t.m_axi_tbl1_bready},
-#endif
   };
   std::string high;
   for (const auto& [name, value] : outputs) {
@@ -1521,6 +1506,7 @@ void Env::complete_through(uint32_t consumer) {
         host.memory.read(result.desc.out_addr + 64 * first, out.data(), out.size());
         dump_vector(job.dump[v], out.data(), out.size());
       }
+      bool described = false;
       for (const auto& vector : result.vectors) {
         for (uint32_t b = 0; b < vector.beats; ++b, ++beat) {
           const uint64_t address = result.desc.out_addr + 64 * beat;
@@ -1528,10 +1514,15 @@ void Env::complete_through(uint32_t consumer) {
           uint8_t data[64];
           host.memory.read(address, data, 64);
           if (std::memcmp(data, &vector.data[64ull * b], 64) != 0) {
-            std::snprintf(text, sizeof text, "job %u memory vector sample %u position %u beat %u differs at 0x%llx",
-                          result.desc.tag, vector.sample, vector.position, b,
+            std::snprintf(text, sizeof text,
+                          "job %u memory vector sample %u position %u (table %u, n %u) beat %u differs at 0x%llx",
+                          result.desc.tag, vector.sample, vector.position, vector.table, vector.length, b,
                           static_cast<unsigned long long>(address));
             error(text);
+            if (!described) {
+              described = true;
+              describe_bag(result.desc.copy, vector);
+            }
           }
         }
       }
@@ -1701,7 +1692,8 @@ void Env::check_counters() {
 
 void Env::describe_bag(unsigned copy, const msm::ExpectedVector& vector) {
   const msm::MapEntry& entry = model.map(copy, vector.table);
-  std::printf("  bag of table %u (copy %u, D %u, %u ranges):", vector.table, copy, entry.dim, entry.count);
+  std::printf("  bag of table %u (copy %u, D %u, %u ranges, exp_offset %d):", vector.table, copy, entry.dim, entry.count,
+              entry.exp_offset);
   for (uint32_t index : vector.indices) {
     const msm::RowLookup row = model.lookup(entry, index);
     std::printf(" %u:%s%llx%s", index, row.tier == msm::Tier::kOnChip ? "on@" : "off@",
@@ -1733,6 +1725,7 @@ std::vector<DumpEntry> Env::dump_entries(const msm::JobResult& result) {
     entry.header.dim = static_cast<uint16_t>(map.dim);
     entry.header.n = static_cast<uint16_t>(vector.length);
     entry.header.poison = vector.poison;
+    entry.header.exp_offset = static_cast<int8_t>(map.exp_offset);
     if (!vector.poison) {
       const uint32_t begin = host.memory.read32((table.offsets + 4ull * vector.sample) & msm::kAddressMask);
       for (size_t i = 0; i < vector.indices.size(); ++i) {

@@ -186,7 +186,6 @@ struct TablePins {
   CData* rlast;
   CData* rvalid;
   CData* rready;
-#ifdef TB_BWD_PORTS
   CData* awid;
   QData* awaddr;
   CData* awlen;
@@ -203,7 +202,6 @@ struct TablePins {
   CData* bresp;
   CData* bvalid;
   CData* bready;
-#endif
 };
 
 // a write burst as a table port took it: address, beats and strobes
@@ -494,6 +492,8 @@ class Env {
 
   Vmsm_top& top() { return *top_; }
   Random& random() { return random_; }
+  // the random tests draw FP8 row formats unless +fp8=0 is given
+  bool fp8_draws = true;
   Traffic traffic;
   Reporter reporter;
   msm::ReferenceModel model;
