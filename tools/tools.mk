@@ -154,7 +154,8 @@ PNR_SIM_SEED   ?= 1
 # datapath faults run against the first
 PNR_SIM_TEST          ?= bf16_single_table
 PNR_SIM_BACKWARD_TEST ?= backward_adagrad_wide
-PNR_SIM_TESTS          = $(PNR_SIM_TEST) $(PNR_SIM_BACKWARD_TEST)
+PNR_SIM_FP8_TEST      ?= fp8_mixed_formats
+PNR_SIM_TESTS          = $(PNR_SIM_TEST) $(PNR_SIM_BACKWARD_TEST) $(PNR_SIM_FP8_TEST)
 
 .PHONY: pnr pnr-units pnr-report pnr-times pnr-synth pnr-gatesim pnr-gatesim-reset pnr-gatesim-test \
   pnr-gatesim-fault $(addprefix pnr-unit-,$(PNR_UNITS)) $(addprefix pnr-eqcheck-,$(PNR_UNITS))
