@@ -89,7 +89,9 @@ module msm_fe_job
     output logic o_idle
 );
 
-  localparam int CHK_PIPE = 2;
+  // the lookup answers two cycles after the request, and its answer is
+  // registered at the unit border before the checks
+  localparam int CHK_PIPE = 3;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -135,6 +137,8 @@ module msm_fe_job
   logic      [    TABLE_W-1:0] log_table_r;
   logic                        chk_pipe_valid_r[CHK_PIPE];
   chk_t                        chk_pipe_r      [CHK_PIPE];
+  logic                        chk_rsp_valid_r;
+  logic      [      DIM_W-1:0] chk_rsp_dim_r;
   logic                        desc_we_r;
   logic      [      TABLE_W:0] desc_addr_r;
   logic      [    TABLE_W-1:0] desc_table_r;
@@ -247,13 +251,13 @@ module msm_fe_job
   assign o_chk_copy = job_r.copy;
   assign o_chk_table = chk_head.table_id;
   assign chk_fire = o_chk_valid && i_chk_ready;
-  assign dim_bad = i_chk_rsp_valid && i_chk_rsp_meta.dim == '0;
+  assign dim_bad = chk_rsp_valid_r && chk_rsp_dim_r == '0;
 
   // a gradient row spans at most its pitch, starting on a multiple of it
-  assign rsp_grad_lines = grad_row_lines(job_r.gfmt, i_chk_rsp_meta.dim);
+  assign rsp_grad_lines = grad_row_lines(job_r.gfmt, chk_rsp_dim_r);
   assign grad_bad = (ROW_LINES_W'(chk_pipe_r[CHK_PIPE-1].pitch) < rsp_grad_lines) ||
       ((chk_pipe_r[CHK_PIPE-1].grad_low & 4'(chk_pipe_r[CHK_PIPE-1].pitch - 1'b1)) != '0);
-  assign rsp_bad = dim_bad || (i_chk_rsp_valid && bwd && grad_bad);
+  assign rsp_bad = dim_bad || (chk_rsp_valid_r && bwd && grad_bad);
   // first bad descriptor in list order
   always_comb begin
     bad_next       = 1'b0;
@@ -280,22 +284,24 @@ module msm_fe_job
   // job sequence
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r     <= ST_IDLE;
-      run_r       <= 1'b0;
-      half_r      <= 1'b0;
-      half_busy_r <= '0;
-      done_half_r <= 1'b0;
-      req_left_r  <= '0;
-      beat_cnt_r  <= '0;
-      rsp_cnt_r   <= '0;
-      list_err_r  <= 1'b0;
-      bad_r       <= 1'b0;
-      walk_r      <= 1'b0;
+      state_r         <= ST_IDLE;
+      run_r           <= 1'b0;
+      half_r          <= 1'b0;
+      half_busy_r     <= '0;
+      done_half_r     <= 1'b0;
+      req_left_r      <= '0;
+      beat_cnt_r      <= '0;
+      rsp_cnt_r       <= '0;
+      list_err_r      <= 1'b0;
+      bad_r           <= 1'b0;
+      walk_r          <= 1'b0;
+      chk_rsp_valid_r <= 1'b0;
       for (int k = 0; k < CHK_PIPE; k++) begin
         chk_pipe_valid_r[k] <= 1'b0;
       end
     end else begin
       run_r               <= 1'b1;
+      chk_rsp_valid_r     <= i_chk_rsp_valid;
       chk_pipe_valid_r[0] <= chk_fire;
       for (int k = 1; k < CHK_PIPE; k++) begin
         chk_pipe_valid_r[k] <= chk_pipe_valid_r[k-1];
@@ -428,6 +434,7 @@ module msm_fe_job
         log_table_r     <= bad_table_r;
       end
     end
+    chk_rsp_dim_r <= i_chk_rsp_meta.dim;
     chk_pipe_r[0] <= chk_head;
     for (int k = 1; k < CHK_PIPE; k++) begin
       chk_pipe_r[k] <= chk_pipe_r[k-1];
@@ -598,7 +605,7 @@ module msm_fe_job
   ));
   a_rsp_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_chk_rsp_valid == chk_pipe_valid_r[CHK_PIPE-1]);
+    i_chk_rsp_valid == chk_pipe_valid_r[CHK_PIPE-2]);
   a_beats_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     beat_pop |-> list_reading && beat_cnt_r < job_r.tables);
