@@ -119,7 +119,11 @@ The front end takes one job at a time from the register unit and may take
 the next while the previous one drains. For the job on offer it checks ``T``
 and ``B``. Unless ``T`` is outside 1 to 256 or ``B`` is 0, it then reads the
 whole table list into one half of the table-descriptor RAM and looks up the
-meta of every listed table in the job's copy. Only then does it take the job and send the job record to the output stage, either with
+meta of every listed table in the job's copy. The meta of each lookup is
+registered where it enters the front end, and the checks of ``D`` and the
+gradient pitch start from that register, three cycles after the lookup
+request. Only then does it take the job and send the job record to the
+output stage, either with
 ``vectors = B * T`` or with the abort cause. The product is kept in
 carry-save form from a tree of 3:2 compressors (``msm_csa_tree``), and its
 final add is made in a later cycle. If the offer is withdrawn first
