@@ -107,10 +107,10 @@ $(COV_REDUCER): $(REDUCER_RTL) $(REDUCER_DIR)/tb_reducer.sv
 		$(REDUCER_DIR)/tb_reducer.sv > $(COV_BUILD)/reducer/build.log 2>&1 \
 		|| { tail -20 $(COV_BUILD)/reducer/build.log; exit 1; }
 
-$(COV_OPTIM): $(OPTIM_RTL) $(OPTIM_DIR)/tb_optim_top.sv $(OPTIM_DIR)/tb_optim.cpp
+$(COV_OPTIM): $(OPTIM_RTL) $(OPTIM_DIR)/tb_optim_top.sv $(OPTIM_DIR)/tb_optim_arb.sv $(OPTIM_DIR)/tb_optim.cpp
 	@mkdir -p $(COV_BUILD)/optim
 	verilator $(OPTIM_VFLAGS) $(COV_VFLAGS) -j 1 -Mdir $(COV_BUILD)/optim \
-		$(OPTIM_RTL) $(OPTIM_DIR)/tb_optim_top.sv $(abspath $(OPTIM_DIR)/tb_optim.cpp) \
+		$(OPTIM_RTL) $(OPTIM_DIR)/tb_optim_arb.sv $(OPTIM_DIR)/tb_optim_top.sv $(abspath $(OPTIM_DIR)/tb_optim.cpp) \
 		> $(COV_BUILD)/optim/build.log 2>&1 || { tail -30 $(COV_BUILD)/optim/build.log; exit 1; }
 
 $(COV_FPU_OPT): $(FPU_OPT_RTL) $(FPU_DIR)/opt_tb.cpp
