@@ -789,6 +789,105 @@ module msm_top
   c_swap_draining :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     pl_req_valid && pl_req_ready && pl_req_copy != pl_copy_r && !merger_idle);
+
+  // fp8 encoding classes taken by each path's reducer, within the row's elements
+  localparam int FP8_BEAT_ELEMENTS = RBEAT_W / 8;
+
+  typedef struct packed {
+    logic infinite;
+    logic nan;
+    logic largest;
+    logic normal;
+    logic subnormal;
+    logic zero;
+  } fp8_class_t;
+
+  // only the row's format, length and data are read, so lint is told the rest is unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic fp8_class_t fp8_classes(input rbeat_t beat);
+    fp8_class_t       classes;
+    logic             e5m2;
+    logic       [6:0] code;
+    classes = '0;
+    e5m2    = beat.meta.fmt == FMT_E5M2;
+    for (int element = 0; element < FP8_BEAT_ELEMENTS; element++) begin
+      code = beat.data[element*8+:7];
+      if (int'(beat.beat) * FP8_BEAT_ELEMENTS + element < int'(beat.meta.dim)) begin
+        if (code == '0) begin
+          classes.zero = 1'b1;
+        end else if (e5m2 ? code[6:2] == '0 : code[6:3] == '0) begin
+          classes.subnormal = 1'b1;
+        end else if (e5m2 && code == 7'h7C) begin
+          classes.infinite = 1'b1;
+        end else if (e5m2 ? code[6:2] == 5'h1F : code == 7'h7F) begin
+          classes.nan = 1'b1;
+        end else begin
+          classes.normal  = 1'b1;
+          classes.largest = classes.largest || code == (e5m2 ? 7'h7B : 7'h7E);
+        end
+      end
+    end
+    return classes;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  fp8_class_t on_classes;
+  fp8_class_t off_classes;
+  logic       on_e4m3;
+  logic       on_e5m2;
+  logic       off_e4m3;
+  logic       off_e5m2;
+
+  assign on_classes  = fp8_classes(on_rb);
+  assign off_classes = fp8_classes(off_rb);
+  assign on_e4m3     = on_rb_valid && on_rb_ready && on_rb.meta.kind == ROW_FWD && on_rb.meta.fmt == FMT_E4M3;
+  assign on_e5m2     = on_rb_valid && on_rb_ready && on_rb.meta.kind == ROW_FWD && on_rb.meta.fmt == FMT_E5M2;
+  assign off_e4m3    = off_rb_valid && off_rb_ready && off_rb.meta.kind == ROW_FWD && off_rb.meta.fmt == FMT_E4M3;
+  assign off_e5m2    = off_rb_valid && off_rb_ready && off_rb.meta.kind == ROW_FWD && off_rb.meta.fmt == FMT_E5M2;
+  c_on_e4m3_zero :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) on_e4m3 && on_classes.zero);
+  c_on_e4m3_subnormal :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) on_e4m3 && on_classes.subnormal);
+  c_on_e4m3_normal :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) on_e4m3 && on_classes.normal);
+  c_on_e4m3_largest :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) on_e4m3 && on_classes.largest);
+  c_on_e4m3_nan :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) on_e4m3 && on_classes.nan);
+  c_on_e5m2_zero :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) on_e5m2 && on_classes.zero);
+  c_on_e5m2_subnormal :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) on_e5m2 && on_classes.subnormal);
+  c_on_e5m2_normal :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) on_e5m2 && on_classes.normal);
+  c_on_e5m2_largest :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) on_e5m2 && on_classes.largest);
+  c_on_e5m2_nan :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) on_e5m2 && on_classes.nan);
+  c_on_e5m2_infinite :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) on_e5m2 && on_classes.infinite);
+  c_off_e4m3_zero :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) off_e4m3 && off_classes.zero);
+  c_off_e4m3_subnormal :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) off_e4m3 && off_classes.subnormal);
+  c_off_e4m3_normal :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) off_e4m3 && off_classes.normal);
+  c_off_e4m3_largest :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) off_e4m3 && off_classes.largest);
+  c_off_e4m3_nan :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) off_e4m3 && off_classes.nan);
+  c_off_e5m2_zero :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) off_e5m2 && off_classes.zero);
+  c_off_e5m2_subnormal :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) off_e5m2 && off_classes.subnormal);
+  c_off_e5m2_normal :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) off_e5m2 && off_classes.normal);
+  c_off_e5m2_largest :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) off_e5m2 && off_classes.largest);
+  c_off_e5m2_nan :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) off_e5m2 && off_classes.nan);
+  c_off_e5m2_infinite :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) off_e5m2 && off_classes.infinite);
 `endif
 
 endmodule
