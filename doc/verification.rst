@@ -1491,7 +1491,7 @@ of a fixed list that changes it. The first set (``m01`` to ``m30``) is drawn
 in proportion to each unit's lines. The second set (``m31`` to ``m60``, and
 ``m61`` for a row whose line left with a refactoring) gives fixed shares to
 the units the first set left thin. Rows ``m62`` to ``m64`` are restored rows,
-not draws, and ``p01`` to ``p04`` are the planted proof faults.
+not draws, and ``p01`` to ``p08`` are the planted proof faults.
 
 Each row also holds a context, a hash of the two nearest lines of code above
 and below its line, with comments and spacing left out. The runner plants a
@@ -1949,3 +1949,107 @@ The results come from ``scripts/mutants.py run --jobs 2 --record`` over the
 ``fpu-opt-test``, ``onchip-test``, ``optim-test`` and ``test-sim-all`` had
 passed in the tree in the same run. ``m72``'s build in that run stopped on a
 full disk, which is no kill, and the row was run again alone.
+
+Draw over the FP8 formats and the shared modules
+------------------------------------------------
+
+Rows ``m81`` to ``m92`` are drawn over the lines added or changed since
+release 2.0 (``9af735b``) by the FP8 row formats, the split of the front
+end's top module and the shared compressor tree, operand fields and ID free
+list, with ``scripts/mutants.py draw --since`` on seed ``msm-mutants-5``,
+12 rows from 246 candidate lines of ``8b40c16``. The table was committed with
+the draw alone before any row ran, and each row carries the context of its
+line. Six rows are control faults. The front end has most rows because its
+split moved many lines. The job intake's border register, added after the
+draw, moved ``m88`` by six lines with its text and context unchanged.
+
+.. list-table:: Rows over the FP8 formats and the shared modules
+   :header-rows: 1
+   :widths: 7 25 10 32 10 16
+
+   * - Row
+     - Line
+     - Kind
+     - Fault
+     - Result
+     - Killed by
+   * - ``m81``
+     - ``msm_fe_streams.sv:211``
+     - control
+     - ``offs_own_r != '0`` to ``==``, the offsets stream's backward ownership
+     - killed
+     - ``ring_ownership``
+   * - ``m82``
+     - ``msm_fe_classify.sv:349``
+     - control
+     - ``use_elem && !csr_err`` to ``||`` in a lane's element use
+     - killed
+     - ``ring_ownership``
+   * - ``m83``
+     - ``msm_fe_bwd_disp.sv:239``
+     - datapath
+     - the target row's record filled with ones before its fields
+     - killed
+     - ``backward_formats``
+   * - ``m84``
+     - ``msm_fe_streams.sv:224``
+     - control
+     - the offsets request select's arms swapped between the walks
+     - killed
+     - ``ring_ownership``
+   * - ``m85``
+     - ``msm_fe_streams.sv:216``
+     - datapath
+     - the offsets stream's backward ownership count reset to ``'1``
+     - killed
+     - ``registers``
+   * - ``m86``
+     - ``msm_fe_streams.sv:230``
+     - control
+     - ``offs_own && req_ready`` to ``||`` in the backward offsets ready
+     - killed
+     - ``backward_formats``
+   * - ``m87``
+     - ``msm_fp32_operand.sv:23``
+     - control
+     - ``o_exp == EXP_MAX`` to ``!=`` in the NaN flag
+     - killed
+     - ``fpu-test``
+   * - ``m88``
+     - ``msm_fe_job.sv:398``
+     - datapath
+     - an unused row of the vector count's partial products ``'0`` to ``'1``
+     - killed
+     - ``ring_ownership``
+   * - ``m89``
+     - ``msm_fp_unpack.sv:118``
+     - control
+     - ``i_fmt == FMT_E5M2`` to ``!=``
+     - killed
+     - ``random_backward_stream``
+   * - ``m90``
+     - ``msm_fp_unpack.sv:121``
+     - datapath
+     - the E5M2 fraction's low bit ``1'b0`` to ``1'b1``
+     - killed
+     - ``random_backward_stream``
+   * - ``m91``
+     - ``msm_rde_ids.sv:47``
+     - datapath
+     - the free list's fill counter reset to ``'1``
+     - killed
+     - ``registers``
+   * - ``m92``
+     - ``msm_regs_map.sv:152``
+     - datapath
+     - the ``MAP_META`` read-back filled with ones before its fields
+     - killed
+     - ``registers``
+
+The results come from ``scripts/mutants.py run --jobs 3 --record`` over the
+12 rows on the final RTL, each against its target after the unmutated target
+had passed in the same run. ``m83``, ``m86``, ``m89`` and ``m90`` ran through
+many top-level tests before the first that failed. ``m89`` and ``m90`` change
+the E5M2 decode, and the first test in the run's order to fail on them is
+``random_backward_stream``, which draws FP8 ranges. The FP8 tests come later
+in that order.

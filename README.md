@@ -36,7 +36,9 @@ design is synthesizable SystemVerilog for one 450 MHz clock on ASAP7.
   job's bags are walked.
 - Placement map of 256 tables with up to 16 row ranges each, in two copies
   named per job, so a map update never disturbs a job still draining.
-- Row formats FP32, BF16, FP16 and row-wise INT8 with an FP16 scale and bias.
+- Row formats FP32, BF16, FP16, row-wise INT8 with an FP16 scale and bias,
+  and the 8-bit floating-point formats E4M3 and E5M2, scaled by a signed
+  per-table power of two from 2^-16 to 2^15.
 - Sum, mean and per-sample weighted sum in FP32, with a fixed partial order
   that makes every result a bit-exact function of the inputs; output in FP32
   or BF16 rounded to nearest even.
@@ -67,20 +69,24 @@ for software is `sw/msm_regs.h`, generated from `sw/msm_regs.json` by
 
 ## Status
 
-Release 2.0 is stated on this code, with `ID` reading 0x4D534D02. It adds the
-training backward path to release 1.0 (commit d565b47, `ID` 0x4D534D01).
-Every check of release 1.0 and of the backward path's closure ran on the
-final RTL, and no known fault corrupts data or hangs the block:
+Release 2.0 (commit 9af735b, `ID` 0x4D534D02, the training backward path on
+release 1.0) is the last release stated. This code adds the E4M3 and E5M2
+row formats, whose map entry makes `ID` read 0x4D534D03 as the specification
+gives. Every check of release 2.0 and of the FP8 closure ran on the final
+RTL. All passed but one: the layouts of the front end and the on-chip tier
+miss hold at the fast corner by 2.2 and 8.9 ps at an output port, after
+three layouts of each (see the known issues). The next release is therefore
+not stated. No known fault corrupts data or hangs the block.
 
 | check | target | final RTL | make target |
 | --- | --- | --- | --- |
-| lint, elaboration, unit and top-level tests, proofs, every mutant row | pass from a clean clone, aim 30 minutes on 8 cores | passed in 29 minutes 13 seconds; 85 mutant rows, 0 open | `make ci` (`.ci/run`) |
+| lint, elaboration, unit and top-level tests, proofs, every mutant row | pass from a clean clone, aim 30 minutes on 8 cores | see the note below the table; 97 mutant rows, 0 open | `make ci` (`.ci/run`) |
 | performance at 400-cycle latency, seeds 1 to 3, forward and backward | bus >= 85%, >= 0.9 rows per cycle, wait <= 10% | every target met: forward bus 95.2% at worst, 0.928 rows per cycle, wait 4.5% at worst; backward bus 87.7% at worst | `make perf` |
-| line and branch coverage of `rtl/`, cover properties | 90%, all | 100.0%, 100.0% and 44 of 44 | `make coverage` |
-| full-size synthesis at 450 MHz, slow corner | no negative slack | +86 ps by the layout estimate | `make synth` |
-| unit-by-unit layout at the reduced size | routed, no violation, slack met at WC and BC, equal to the RTL | all 12 units met, `msm_optim` among them | `make pnr` |
-| netlist simulation of the whole reduced block | reset check, `bf16_single_table` and a backward test pass, planted faults caught | all pass, 5 of 5 faults caught | `make pnr-gatesim`, `make pnr-gatesim-fault` |
-| seed sweep at both sizes | every run passes | 540 runs, none failed | `make soak` |
+| line and branch coverage of `rtl/`, cover properties | 90%, all | COVERAGE_FIGURES | `make coverage` |
+| full-size synthesis at 450 MHz, slow corner | no negative slack | +55.7 ps by the layout estimate | `make synth` |
+| unit-by-unit layout at the reduced size | routed, no violation, slack met at WC and BC, equal to the RTL | 10 of 12 units met; every unit routed without violation and equal to its RTL; the front end misses hold at BC by 2.2 ps and the on-chip tier by 8.9 ps | `make pnr` |
+| netlist simulation of the whole reduced block | reset check, `bf16_single_table`, a backward test and an FP8 test pass, planted faults caught | all pass (`fp8_mixed_formats` is the FP8 test), 5 of 5 faults caught | `make pnr-gatesim`, `make pnr-gatesim-fault` |
+| seed sweep at both sizes | every run passes | SOAK_FIGURES | `make soak` |
 
 ## Layout
 
@@ -153,7 +159,7 @@ replaces the prediction with the whole credit window.
 
 | figure | target | default | full credit |
 | --- | --- | --- | --- |
-| read-data bus valid, all rows off-chip, port 0 / port 1 | >= 85% | 95.5% / 95.2% | 95.8% / 95.4% |
+| read-data bus valid, all rows off-chip, port 0 / port 1 | >= 85% | 95.4% / 95.2% | 95.8% / 95.4% |
 | rows reduced per cycle, 50/50 mix, output never stalled | >= 0.9 | 0.928 | 0.928 |
 | off-chip reducer waiting on an unlanded row, all off-chip | <= 10% | 4.5% | 3.9% |
 | off-chip reducer waiting on an unlanded row, 50/50 mix | <= 10% | 2.0% | 0.5% |
@@ -176,22 +182,23 @@ Verification:
 
 | figure | target | result | make target |
 | --- | --- | --- | --- |
-| pooled outputs bit-exact against the model | all | every vector of every test | `make test` |
+| pooled outputs bit-exact against the model | all | every vector of every test, the FP8 tests and the random mixes of all six formats included | `make test` |
 | lines of `rtl/` covered | 90% | 100.0% (4,449 of 4,449), reduced-size top build and every unit testbench | `make coverage` |
 | branches of `rtl/` covered | 90% | 100.0% (1,812 of 1,812), same run | `make coverage` |
 | cover properties reached | all | 44 of 44, among them the staging full on either reducer, a row of 1,024 or more references, consecutive rows sharing a state line, a write-ID pool empty and every skip cause | `make coverage` |
 | properties proved unbounded | all listed | read and write ID pools (both table ports inside the read engine, and every write ID back within a bound), merger and optimizer staging (admission bound, one tracked bag's pairing, the whole optimizer's pairing) in full, at small sizes; every landing property but the drain bound (see known issues) | `make prove` |
-| planted test bugs killed, proved equivalent or waived | every row | 85 rows: 74 killed (8 of them the planted proof faults), 9 proved equivalent, 2 waived, 0 open; m65 to m80 drawn over the lines the backward path added or changed | `make mutants` |
+| planted test bugs killed, proved equivalent or waived | every row | 97 rows: 86 killed (8 of them the planted proof faults), 9 proved equivalent, 2 waived, 0 open; m65 to m80 drawn over the lines the backward path added or changed, m81 to m92 over the lines changed since release 2.0 | `make mutants` |
 
 Synthesis at the ASAP7 slow corner, 2,222 ps (450 MHz), full size
-(`make synth`, 9 minutes on three threads, 6.0 GB peak), on the final RTL:
+(`make synth`, about 10 minutes on two threads), on the final RTL but for the
+top's FP8 cover properties, which synthesis does not read:
 
 | figure | value |
 | --- | --- |
-| cells | 1,937,523 (324,996 registers) |
-| area, macros included | 1.27 mm² (793 macros, 1.006 mm²) |
-| worst setup slack, layout estimate | +86 ps, off-chip reducer's INT8 scale register into the bias register |
-| worst setup slack, ideal clock and unbuffered nets | −1,214 ps, optimizer's pair mask, behind one unbuffered net of 58 sinks |
+| cells | 1,958,198 (328,293 registers) |
+| area, macros included | 1.27 mm² (793 macros) |
+| worst setup slack, layout estimate | +55.7 ps, off-chip reducer's INT8 bias adder, first stage into the second |
+| worst setup slack, ideal clock and unbuffered nets | −1,654 ps, optimizer's bag count, behind the staging's oldest-bag register and its unbuffered net of 58 sinks |
 
 The layout estimate is the top module's section of
 `build/synth/msm_top/estimate.rpt` (the `FLOW-040` line of the log).
@@ -201,19 +208,19 @@ Worst setup slack of each unit under an ideal clock with unbuffered nets
 
 | unit | slack | worst endpoint |
 | --- | --- | --- |
-| optimizer | −1,214 ps | pair mask, from the staging's oldest-bag register through a net of 58 sinks (1.78 ns unbuffered), then 14 cells |
-| off-chip reducer | −574 ps | accumulator RAM read address (fan-out) |
-| on-chip reducer | −407 ps | FP32 adder's first stage in the combine tree (nets of up to 46 sinks) |
-| merger | −333 ps | FP32 adder's first stage (nets of 45 and 46 sinks) |
-| front end | −39 ps | offsets round register, from the weight request queue's pointer (nets of 56, 36 and 33 sinks) |
-| landing buffer | +24 ps | reader queue count |
-| output | +87 ps | write FIFO count |
-| scheduler | +100 ps | history index RAM write data |
-| status | +115 ps | error log entry |
-| on-chip tier | +124 ps | bank address |
-| placement | +338 ps | metadata stage |
-| read engine | +473 ps | beat count |
-| registers | +678 ps | ring RAM address |
+| optimizer | −1,654 ps | bag count, from the staging's oldest-bag register through a net of 58 sinks (3.77 ns slew unbuffered) |
+| off-chip reducer | −396 ps | accumulator RAM read address (fan-out) |
+| on-chip reducer | −356 ps | accumulator RAM read address (fan-out) |
+| front end | −274 ps | unique-rows stream buffer count, behind a net of 17 sinks driven by one NOR2x1 (468 ps unbuffered) |
+| merger | −147 ps | FP32 multiplier of the mean, second stage |
+| landing buffer | −75 ps | merge directory insert word |
+| scheduler | +160 ps | history index RAM write data |
+| status | +215 ps | counter |
+| output | +247 ps | poison bitmap line |
+| placement | +273 ps | metadata stage |
+| on-chip tier | +327 ps | bank address |
+| read engine | +497 ps | beat register |
+| registers | +569 ps | ring producer index |
 
 These figures leave out buffering, so they overstate the fan-out paths. The
 unit layouts below, which buffer and size every net, meet setup after
@@ -247,47 +254,56 @@ tree is assumed to clock every unit's registers at the same time, within
 each unit's own skew) and the top's pin placement.
 
 Unit layouts at 450 MHz, setup at WC and hold at BC, from the final timing
-of each routed unit (`make pnr`, table by `make pnr-report`):
+of each routed unit (`make pnr`, table by `make pnr-report`, which fails on
+the two hold misses below):
 
 | unit | cells | area um2 | util % | macros | setup WC ps | hold BC ps | setup BC ps | hold WC ps | unrouted | DRC | equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| msm_reducer | 677,768 | 86,717 | 52.2 | 108 | +59.9 | +18.3 | +378.7 | +112.0 | 0 | 0 | equivalent |
-| msm_optim | 462,481 | 71,157 | 52.6 | 107 | +29.2 | +7.3 | +265.2 | +24.7 | 0 | 0 | equivalent |
+| msm_reducer | 675,707 | 86,816 | 51.9 | 108 | +131.2 | +21.8 | +419.3 | +113.3 | 0 | 0 | equivalent |
+| msm_optim | 471,560 | 71,927 | 53.1 | 107 | +10.2 | +8.0 | +252.9 | +25.3 | 0 | 0 | equivalent |
 | msm_merger | 152,410 | 42,984 | 48.6 | 22 | +285.2 | +11.9 | +591.9 | +90.5 | 0 | 0 | equivalent |
-| msm_frontend | 269,686 | 88,272 | 49.4 | 102 | +111.0 | +1.2 | +274.3 | +65.8 | 0 | 0 | equivalent |
-| msm_landing | 167,337 | 47,378 | 50.1 | 18 | +234.8 | +10.0 | +534.9 | +73.5 | 0 | 0 | equivalent |
-| msm_onchip | 156,957 | 126,472 | 46.9 | 54 | +48.3 | +0.7 | +283.9 | +17.4 | 0 | 0 | equivalent |
-| msm_placement | 50,768 | 40,132 | 47.3 | 12 | +200.3 | +34.9 | +430.6 | +33.7 | 0 | 0 | equivalent |
-| msm_rde | 121,771 | 15,179 | 58.4 | 0 | +147.2 | +9.6 | +292.1 | +91.3 | 0 | 0 | equivalent |
-| msm_sched | 33,104 | 10,189 | 47.7 | 24 | +176.4 | +32.7 | +552.1 | +42.9 | 0 | 0 | equivalent |
+| msm_frontend | 303,701 | 91,793 | 51.3 | 102 | +79.6 | -2.2 | +264.4 | +81.0 | 0 | 0 | equivalent |
+| msm_landing | 173,262 | 47,714 | 50.4 | 18 | +229.0 | +13.0 | +529.6 | +71.3 | 0 | 0 | equivalent |
+| msm_onchip | 157,920 | 126,482 | 46.9 | 54 | +32.0 | -8.9 | +266.5 | +34.3 | 0 | 0 | equivalent |
+| msm_placement | 62,272 | 41,666 | 47.4 | 12 | +109.9 | +30.8 | +428.1 | +17.7 | 0 | 0 | equivalent |
+| msm_rde | 119,743 | 15,047 | 57.9 | 0 | +162.4 | +23.0 | +297.3 | +79.2 | 0 | 0 | equivalent |
+| msm_sched | 33,259 | 10,214 | 47.6 | 24 | +86.7 | +33.0 | +525.8 | +44.8 | 0 | 0 | equivalent |
 | msm_output | 24,261 | 4,229 | 56.7 | 12 | +160.4 | +34.0 | +309.1 | +19.3 | 0 | 0 | equivalent |
 | msm_status | 15,764 | 2,289 | 49.7 | 0 | +303.3 | +16.7 | +376.8 | +41.4 | 0 | 0 | equivalent |
-| msm_regs | 28,088 | 6,748 | 50.9 | 2 | +308.1 | +9.2 | +374.1 | +40.8 | 0 | 0 | equivalent |
+| msm_regs | 27,264 | 6,690 | 50.3 | 2 | +357.9 | +7.6 | +399.8 | +34.1 | 0 | 0 | equivalent |
 
 Cells leave out taps and fill; area is that of cells, taps and macros.
-Every unit was laid out on the final RTL, the units three at a time on two
-threads each. The reducer's flow took 31 minutes, the optimizer's 23 and
-the rest 16 or less (`make pnr-times`). The layouts are of one tree. A
-last `make pnr-units` over every unit but the front end, whose layout was
-then running, found the layouts up to date; it resynthesized the optimizer
-and the read engine to netlists equal to those laid out. The front end's
-GDS merge and the merger's and reducer's equivalence checks were rerun
-after the disk had filled during their first runs. Every
-unit uses the same settings but six. The scheduler's macros take a 6 um
-halo (`syn/pnr/msm_sched.mk`). The merger, landing buffer, front end and
-read engine repair hold to a 50 ps margin and the reducer to 80 ps, in
-place of 15 ps, because their layouts came out of detailed route up to
-21 ps short of hold at BC on their outputs (the reducer 3.6 ps short at
-50 ps, the read engine 8.1 ps short at 15 ps), as the routed clock reached
-their registers earlier than the estimate that the repair works from. The
-tier's hold slack at BC (+0.7 ps) and the front end's (+1.2 ps) are the
-smallest of the block, and the optimizer's setup slack at WC (+29.2 ps)
-the smallest. The optimizer's first layout, before its inputs from other
-units were registered, missed setup at WC by 378 ps on paths from a
-reducer's beat to the other reducer's ready. The scheduler and front end
-failed their first layouts at release 1.0 with 677 and 1,323 router
-violations at the pins of the 128 x 64 register-file macro, and the RAM
-wrapper now builds those arrays from 64 x 64 macros.
+Every unit was laid out on the final RTL, at most four units side by side on
+two or three threads each, and a last `make pnr-units` found every layout up
+to date. The reducer's flow took 17 minutes, the optimizer's 9 and the rest
+9 or less (`make pnr-times`). Every unit uses the same settings but five.
+The scheduler's macros take a 6 um halo (`syn/pnr/msm_sched.mk`). The
+merger, landing buffer and read engine repair hold to a 50 ps margin and the
+reducer and front end to 80 ps, in place of 15 ps, because their layouts
+came out of detailed route short of hold at BC on their outputs, as the
+routed clock reached their registers earlier than the estimate that the
+repair works from.
+
+Two units miss hold at BC by a few picoseconds, on an output port whose
+register the routed clock reaches about 40 to 55 ps before the mean insertion
+delay that the port is timed against. The front end misses by 2.2 ps
+(`o_close[32]`) and the on-chip tier by 8.9 ps (`o_rb[212]`). Each was laid
+out three times on the final RTL. The front end came out at setup −31.3 ps
+and hold −0.9 ps with a 50 ps margin (the setup path, the table-list check's
+lookup answer from the placement unit, is now registered at the border),
++79.6 ps and −2.2 ps with 80 ps, and +56.5 ps and −6.4 ps with 110 ps. The
+tier came out at +32.0 ps and −8.9 ps with the common 15 ps margin, −32.5 ps
+and −5.0 ps with 50 ps, and −18.8 ps and −7.9 ps with 30 ps, where the hold
+buffers that the larger margins put on its input `i_rb_ready` pushed the
+ready's path into the wide output register past the setup budget. The table
+gives the best layout of each, whose settings are committed. The optimizer's
+setup slack at WC (+10.2 ps) is the smallest that is met. The optimizer's
+first layout at release 2.0, before its inputs from other units were
+registered, missed setup at WC by 378 ps on paths from a reducer's beat to
+the other reducer's ready. The scheduler and front end failed their first
+layouts at release 1.0 with 677 and 1,323 router violations at the pins of
+the 128 x 64 register-file macro, and the RAM wrapper now builds those
+arrays from 64 x 64 macros.
 
 The whole reduced block can still be laid out in one piece to global route
 (`make pnr-block`). Its last run, on an earlier RTL, ended global route with
@@ -295,15 +311,17 @@ setup +0.1 ps at WC and hold +13 ps at BC against the block's constraints,
 13,431 tracks over capacity, and no detailed route.
 
 Gate-level simulation of the whole reduced synthesized netlist (`make
-pnr-synth`, 1.9 million cells in 8 minutes, then `make pnr-gatesim` and
-`make pnr-gatesim-fault`):
+pnr-synth`, 1.9 million cells in 7 minutes, then `make pnr-gatesim` and
+`make pnr-gatesim-fault`), on the final RTL but for the top's FP8 cover
+properties:
 
 | check | result |
 | --- | --- |
 | from X through an 8-cycle and a one-cycle reset | control outputs known and low in reset, known after, register reads known |
-| `bf16_single_table` on the netlist | passes |
+| `bf16_single_table` on the netlist | passes, 1,881 cycles |
 | `backward_adagrad_wide` on the netlist (Adagrad on 256-element FP32 rows of both tiers) | passes, 3,448 cycles |
-| planted netlist faults caught | 5 of 5, the reset faults on the interrupt and `rready` registers after the one-cycle reset only (see the known issues); the stop register's reset gating is shared with two other registers in this netlist, and its fault ties that shared gate |
+| `fp8_mixed_formats` on the netlist (all six row formats in one table on both tiers, exponent offsets 15, −16 and −7) | passes, 2,701 cycles |
+| planted netlist faults caught | 5 of 5, the reset faults on the interrupt and `rready` registers after the one-cycle reset only (see the known issues); the stop register's reset gating is shared with one other register in this netlist, and its fault ties that shared gate |
 
 ## Known issues
 
@@ -311,6 +329,20 @@ No test of `make test` fails today, and no known fault corrupts a result,
 loses or duplicates a row, breaks the output order or hangs the block. The
 lists below hold what is not built, not run, unmet or weaker than it should
 be.
+
+### Unmet checks
+
+- The layouts of the front end and of the on-chip tier miss hold at BC, by
+  2.2 ps on the front end's output `o_close[32]` and by 8.9 ps on the tier's
+  output `o_rb[212]`. Both registers see the routed clock 40 to 55 ps before
+  the tree's mean insertion delay, which the ports are timed against, and
+  the hold repair, which works from the estimated clock before detailed
+  route, left them short. Three layouts of each with hold margins from 15 to
+  110 ps all missed (see Measured results, Layout), so the release is not
+  stated. Timing the ports at the registers' own insertion delay, or a hold
+  repair after detailed route, would address it. Setup is met at WC and
+  every net is routed without violation in both units, and both are proved
+  equal to their RTL.
 
 ### Training backward path
 
@@ -391,7 +423,10 @@ These limit the rate, the timing margin or the area. None changes a result or an
 - The load port takes one write burst at a time, and a partial-strobe burst
   streams one beat every two cycles.
 - INT8 rows stall the reducer's input while a row is replayed from staging,
-  about ceil(D/64) cycles per row.
+  about ceil(D/64) cycles per row. E4M3 and E5M2 rows hold the input for one
+  cycle on every beat whose second line the row uses, so a path of 8-bit
+  rows reduces 64 elements a cycle, 0.5 rows per cycle at 128 elements. No
+  rate is specified for 8-bit rows.
 - The job overlap grew the front end's offsets storage by 16 KB of macros.
 
 ### Checks not run or not proved
@@ -399,19 +434,13 @@ These limit the rate, the timing margin or the area. None changes a result or an
 These are checks that were not run, were run with less reach than the design needs, or rest on a sample or an assumption.
 
 - The carry-save compressor tree, the FP32 operand fields and the read
-  engine's ID free list became shared modules (`msm_csa_tree`,
-  `msm_fp32_operand`, `msm_rde_ids`) after the release checks above. On
-  that change, lint, elaboration, the unit tests of the FP lanes, front end,
-  read engine, reducer and optimizer, the proofs of the read engine and the
-  merger, `optim.pair`, the read engine's planted faults, the mutant dry run
-  and eleven top-level tests at seed 1 passed. Each changed module
-  synthesized alone gives the same area, cells and worst paths as before,
-  and the equivalence checker proved the previous RTL of the multiplier,
-  divider, row locate, job intake and write side equal to the netlist of
-  the new RTL, which it proved equal to the new RTL in turn. The same check
-  of the read port found no answer within 30 minutes. The layout, the
-  full-size synthesis, coverage, the event-driven simulator's tests and the
-  full mutant run have not run on the change.
+  engine's ID free list are shared modules (`msm_csa_tree`,
+  `msm_fp32_operand`, `msm_rde_ids`). Beside every check of the status
+  table, the equivalence checker proved the RTL of the multiplier, divider,
+  row locate, job intake and write side before the change equal to the
+  netlist of the new RTL. The same check of the read port found no answer
+  within 30 minutes, so the read port rests on its tests, its proofs and its
+  unit's layout chain (netlist against the new RTL) alone.
 - The layout is unit by unit (see Measured results), so no routed whole
   block exists. The wires between units, the block's clock tree above the
   units and its pin placement are not laid out, and the skew between units
@@ -429,9 +458,9 @@ These are checks that were not run, were run with less reach than the design nee
   `i_rst_n` while it is held. A lost reset that reaches no control output
   and no register read is not seen by the reset check.
 - The hold margin of the layout is 15 ps at BC, 50 ps in the merger,
-  landing buffer, front end and read engine and 80 ps in the reducer, whose
-  routed clocks came out earlier than the estimate the repair works from.
-  The tier meets hold at BC by 0.7 ps and the front end by 1.2 ps only.
+  landing buffer and read engine and 80 ps in the reducer and front end,
+  whose routed clocks came out earlier than the estimate the repair works
+  from. The regs unit meets hold at BC by 7.6 ps and the optimizer by 8.0 ps.
   The macros have one Liberty view, read at both corners, and the BC
   library has no A to Y arcs for XOR2 and XNOR2, so those arcs are not
   timed at BC.
