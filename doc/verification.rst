@@ -614,14 +614,13 @@ softfloatpy, so the Python packages that ``.ci/run`` installs into
 Results
 -------
 
-The figures below are from ``make coverage COV_JOBS=3`` on the final RTL
-(commit c462062, with the exclusions of commit 4a79040), top-level runs
-at the reduced size and every unit testbench. Every unit testbench run and
+The figures below are from ``make coverage COV_JOBS=4`` on the final RTL,
+top-level runs at the reduced size (the FP8 tests among them) and every unit
+testbench, the reducer's with its FP8 rows. Every unit testbench run and
 every top-level run passed except the three tier-full runs named above. On
-the shared machine a run from an empty build folder took 41 minutes on an
-earlier tree, about 17 of them building the instrumented testbenches (the
-top-level model 10), and the run on the final RTL, which reused the unit
-builds, took 19 minutes (1,126 s).
+the machine, shared with layout and soak runs, the run took 27 minutes
+(1,608 s), reusing the unit builds of a run 40 minutes earlier on the same
+RTL less the top's FP8 cover properties.
 
 .. list-table::
    :header-rows: 1
@@ -633,15 +632,15 @@ builds, took 19 minutes (1,126 s).
      - Make target
    * - lines of ``rtl/``, top level at reduced size and unit testbenches
      - 90%
-     - 100.0% (4,449 of 4,449)
+     - 100.0% (4,468 of 4,468)
      - ``make coverage``
    * - branches of ``rtl/``, same runs
      - 90%
-     - 100.0% (1,812 of 1,812)
+     - 100.0% (1,823 of 1,823)
      - ``make coverage``
    * - cover properties reached
      - all
-     - 44 of 44
+     - 79 of 79
      - ``make coverage``
 
 Every file is at 100.0% of its lines and branches. Seven files have no line
@@ -891,6 +890,21 @@ the log.
    * - ``msm_optim_write.c_wr_resp``
      - ``wr_resp``
      - top level, optimizer
+   * - ``msm_regs_map.c_refuse_fmt``
+     - a commit refused only for ``fmt`` 6 or 7 in a valid range
+     - top level, registers
+   * - ``msm_regs_map.c_commit_exp_offset``
+     - a commit with a non-zero ``exp_offset``
+     - top level, registers
+   * - ``msm_reducer.c_e4m3_*``, ``c_e5m2_*`` (11)
+     - an unpack cycle whose lanes hold an E4M3 or E5M2 zero, subnormal,
+       normal, largest finite value or NaN, or an E5M2 infinity
+     - top level, reducer
+   * - ``msm_top.c_on_*``, ``c_off_*`` (22)
+     - the on-chip or off-chip reducer takes a forward beat of an E4M3 or
+       E5M2 row with an element of each of those classes within the row's
+       ``D`` elements, one property per path, format and class
+     - top level
 
 A cover property that a planned test will reach can be listed in the
 exclusion file as ``cover:NAME`` with the test named in its reason. The report

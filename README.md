@@ -82,11 +82,11 @@ not stated. No known fault corrupts data or hangs the block.
 | --- | --- | --- | --- |
 | lint, elaboration, unit and top-level tests, proofs, every mutant row | pass from a clean clone, aim 30 minutes on 8 cores | see the note below the table; 97 mutant rows, 0 open | `make ci` (`.ci/run`) |
 | performance at 400-cycle latency, seeds 1 to 3, forward and backward | bus >= 85%, >= 0.9 rows per cycle, wait <= 10% | every target met: forward bus 95.2% at worst, 0.928 rows per cycle, wait 4.5% at worst; backward bus 87.7% at worst | `make perf` |
-| line and branch coverage of `rtl/`, cover properties | 90%, all | COVERAGE_FIGURES | `make coverage` |
+| line and branch coverage of `rtl/`, cover properties | 90%, all | 100.0%, 100.0% and 79 of 79, among them every FP8 encoding class on each path | `make coverage` |
 | full-size synthesis at 450 MHz, slow corner | no negative slack | +55.7 ps by the layout estimate | `make synth` |
 | unit-by-unit layout at the reduced size | routed, no violation, slack met at WC and BC, equal to the RTL | 10 of 12 units met; every unit routed without violation and equal to its RTL; the front end misses hold at BC by 2.2 ps and the on-chip tier by 8.9 ps | `make pnr` |
 | netlist simulation of the whole reduced block | reset check, `bf16_single_table`, a backward test and an FP8 test pass, planted faults caught | all pass (`fp8_mixed_formats` is the FP8 test), 5 of 5 faults caught | `make pnr-gatesim`, `make pnr-gatesim-fault` |
-| seed sweep at both sizes | every run passes | SOAK_FIGURES | `make soak` |
+| seed sweep at both sizes | every run passes | 540 runs (seeds 3000 to 3029), none failed | `make soak` |
 
 ## Layout
 
@@ -183,9 +183,9 @@ Verification:
 | figure | target | result | make target |
 | --- | --- | --- | --- |
 | pooled outputs bit-exact against the model | all | every vector of every test, the FP8 tests and the random mixes of all six formats included | `make test` |
-| lines of `rtl/` covered | 90% | 100.0% (4,449 of 4,449), reduced-size top build and every unit testbench | `make coverage` |
-| branches of `rtl/` covered | 90% | 100.0% (1,812 of 1,812), same run | `make coverage` |
-| cover properties reached | all | 44 of 44, among them the staging full on either reducer, a row of 1,024 or more references, consecutive rows sharing a state line, a write-ID pool empty and every skip cause | `make coverage` |
+| lines of `rtl/` covered | 90% | 100.0% (4,468 of 4,468), reduced-size top build and every unit testbench | `make coverage` |
+| branches of `rtl/` covered | 90% | 100.0% (1,823 of 1,823), same run | `make coverage` |
+| cover properties reached | all | 79 of 79, among them every E4M3 and E5M2 encoding class on each path, a commit refused for a reserved format, the staging full on either reducer, a row of 1,024 or more references, a write-ID pool empty and every skip cause | `make coverage` |
 | properties proved unbounded | all listed | read and write ID pools (both table ports inside the read engine, and every write ID back within a bound), merger and optimizer staging (admission bound, one tracked bag's pairing, the whole optimizer's pairing) in full, at small sizes; every landing property but the drain bound (see known issues) | `make prove` |
 | planted test bugs killed, proved equivalent or waived | every row | 97 rows: 86 killed (8 of them the planted proof faults), 9 proved equivalent, 2 waived, 0 open; m65 to m80 drawn over the lines the backward path added or changed, m81 to m92 over the lines changed since release 2.0 | `make mutants` |
 
@@ -495,17 +495,18 @@ These are checks that were not run, were run with less reach than the design nee
   the landing buffer has only 64 slots there, and the two margins give the
   same peak, so there it checks the bound but not the margin's effect.
 - The seed sweep (`make soak` at both sizes) last ran on the final RTL
-  (commit b7fd0f1) at two jobs: seeds 2000 to 2029 of every random test at
-  both sizes, the two random backward streams included, with drawn memory,
-  sink and register settings, 540 runs in 27 minutes, all started and all
-  passed. The directed tests were not run with this sweep (they run in
+  (but for the top's FP8 cover properties) at three jobs on a machine shared
+  with layout and coverage runs: seeds 3000 to 3029 of every random test at
+  both sizes, the two random backward streams and the random mixes of all
+  six row formats included, with drawn memory, sink and register settings,
+  540 runs in 31 minutes, all started and all passed. The directed tests were not run with this sweep (they run in
   `make test` on their fixed seeds). The sweep is a sample of seeds, not a
   proof.
 - Coverage (`make coverage`) is measured on the reduced-size top-level build,
   because the instrumented full-size model takes too long to compile, and is
-  not part of CI: its last run, on the final RTL, took 19 minutes with
-  three jobs on the shared machine, reusing unit testbenches built before
-  (41 minutes from an empty build folder on an earlier tree). It needs the
+  not part of CI: its last run, on the final RTL, took 27 minutes with
+  four jobs on a machine shared with other runs, reusing unit testbenches
+  built before (41 minutes from an empty build folder on an earlier tree). It needs the
   Python packages that `.ci/run` installs (`build/venv/bin` on the path).
   Three of its top-level runs stop on a full tier at the reduced size
   (`sched_settings` seed 1, `random_bf16_sum` seeds 1 and 3), and their
