@@ -465,6 +465,16 @@ below.
 FP8 row formats
 ===============
 
+Two unit-level checks take the FP8 decode alone. ``fp8-unpack-test`` runs
+every byte of both formats at every exponent offset from -16 to 15 (16,384
+values) through one unpack lane, against a table that ``dv/py/fp8_table.py``
+writes from ``ml_dtypes`` (``float8_e4m3fn``, ``float8_e5m2``) scaled by
+``2^k`` in float64 and checked exact in float32. ``reducer-test`` adds FP8
+rows of both formats at random offsets and row lengths of 1 to 256 elements
+to its random forward mix, in sum and weighted sum, with element values from
+the same table, and times one bag of each length class, which must take
+``ceil(D/64)`` lane cycles a row.
+
 The tests of ``dv/tb/tb_tests_fp8.cpp`` write the bytes of every FP8 row
 themselves and fill the rest of each row's lines at random, so that bytes
 past ``D`` must be ignored. The expected vectors, log entries and counters
