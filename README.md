@@ -80,7 +80,7 @@ not stated. No known fault corrupts data or hangs the block.
 
 | check | target | final RTL | make target |
 | --- | --- | --- | --- |
-| lint, elaboration, unit and top-level tests, proofs, every mutant row | pass from a clean clone, aim 30 minutes on 8 cores | see the note below the table; 97 mutant rows, 0 open | `make ci` (`.ci/run`) |
+| lint, elaboration, unit and top-level tests, proofs, every mutant row | pass from a clean clone, aim 30 minutes on 8 cores | passed in 40 minutes 55 seconds; 97 mutant rows, 0 open | `make ci` (`.ci/run`) |
 | performance at 400-cycle latency, seeds 1 to 3, forward and backward | bus >= 85%, >= 0.9 rows per cycle, wait <= 10% | every target met: forward bus 95.2% at worst, 0.928 rows per cycle, wait 4.5% at worst; backward bus 87.7% at worst | `make perf` |
 | line and branch coverage of `rtl/`, cover properties | 90%, all | 100.0%, 100.0% and 79 of 79, among them every FP8 encoding class on each path | `make coverage` |
 | full-size synthesis at 450 MHz, slow corner | no negative slack | +55.7 ps by the layout estimate | `make synth` |
@@ -138,12 +138,13 @@ reduced credit pool and its planted fault (`make prove-landing-drain`,
 Mutants m51 and m59 have no target that kills them; they run in CI as
 waived rows (see the known issues). `make soak` runs the random tests on many seeds with
 drawn memory, sink and register settings at both sizes (see `dv/README.rst`).
-A clean `.ci/run` from a fresh clone of the current code, with an empty HOME
-and nothing else running, passed in 29 minutes 13 seconds on the 8-core machine
-with one job per core. The whole mutant table ran once the tests and the
-proofs had passed, and its longest rows were the two waived ones, which run
-every top-level test. It printed 74 killed, 9 proved equivalent,
-2 waived and 0 open of 85 rows.
+A clean `.ci/run` from a fresh clone of the current code (commit b3439cb;
+later commits change only documents), with an empty HOME and nothing else
+running, passed in 40 minutes 55 seconds on the 8-core machine with one job
+per core. The whole mutant table ran once the tests and the proofs had
+passed, and its longest rows were the two waived ones, which run every
+top-level test (17 minutes each). It printed 86 killed, 9 proved
+equivalent, 2 waived and 0 open of 97 rows.
 
 ## Measured results
 
@@ -545,10 +546,11 @@ These are checks that were not run, were run with less reach than the design nee
   and a dropped one look the same. The on-chip unit testbench watches the
   scrub handshakes and sees writes land with the line's scrub in flight,
   in a candidate register and in the queue.
-- A clean `.ci/run` took 29 minutes 13 seconds on 8 cores with nothing else
-  running. Runs of earlier code that shared the machine with performance
-  and proof runs took up to 40 minutes, so the figure depends on the
-  machine's load.
+- A clean `.ci/run` took 40 minutes 55 seconds on 8 cores with nothing else
+  running, past the 30 minutes aimed at. The twelve new mutant rows and the
+  new FP8 tests added about ten minutes, and the two waived rows, which run
+  every top-level test, set the end of the run. A run that shared the
+  machine with coverage and seed-sweep runs took 43 minutes 40 seconds.
 
 ### Limits of the specification
 
