@@ -547,9 +547,9 @@ These are checks that were not run, were run with less reach than the design nee
   scrub handshakes and sees writes land with the line's scrub in flight,
   in a candidate register and in the queue.
 - A clean `.ci/run` took 40 minutes 55 seconds on 8 cores with nothing else
-  running, past the 30 minutes aimed at. The twelve new mutant rows and the
-  new FP8 tests added about ten minutes, and the two waived rows, which run
-  every top-level test, set the end of the run. A run that shared the
+  running, past the 30 minutes aimed at (release 2.0's run took 29 minutes
+  13 seconds, before the twelve new mutant rows and the FP8 tests). The two
+  waived rows, which run every top-level test, set the end of the run. A run that shared the
   machine with coverage and seed-sweep runs took 43 minutes 40 seconds.
 
 ### Limits of the specification
