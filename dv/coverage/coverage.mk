@@ -101,7 +101,7 @@ $(COV_FE): $(FE_RTL) $(FE_DIR)/tb_fe.sv
 	verilator $(FE_VFLAGS) $(COV_VFLAGS) -Mdir $(COV_BUILD)/fe -o Vtb_fe $(FE_RTL) $(FE_DIR)/tb_fe.sv \
 		> $(COV_BUILD)/fe/build.log 2>&1 || { tail -20 $(COV_BUILD)/fe/build.log; exit 1; }
 
-$(COV_REDUCER): $(REDUCER_RTL) $(REDUCER_DIR)/tb_reducer.sv
+$(COV_REDUCER): $(REDUCER_RTL) $(REDUCER_DIR)/tb_reducer.sv dv/tests/fpu/fp8_table.svh
 	@mkdir -p $(COV_BUILD)/reducer
 	verilator $(REDUCER_VFLAGS) $(COV_VFLAGS) -Mdir $(COV_BUILD)/reducer -o Vtb_reducer $(REDUCER_RTL) \
 		$(REDUCER_DIR)/tb_reducer.sv > $(COV_BUILD)/reducer/build.log 2>&1 \

@@ -83,10 +83,10 @@ $(FP8_TABLE): dv/py/fp8_table.py
 	@mkdir -p $(FPU_BUILD)
 	$(PYTHON) dv/py/fp8_table.py -o $@
 
-$(FP8_LANE_BIN): $(FP8_LANE_RTL)
+$(FP8_LANE_BIN): $(FP8_LANE_RTL) $(FPU_DIR)/fp8_table.svh
 	@mkdir -p $(FPU_BUILD)
 	verilator --binary -j $(DV_JOBS) --assert --x-assign unique --x-initial unique -Wno-fatal \
-	  --top-module unpack_tb -Mdir $(FPU_BUILD)/unpack_obj \
+	  -I$(FPU_DIR) --top-module unpack_tb -Mdir $(FPU_BUILD)/unpack_obj \
 	  $(FP8_LANE_RTL) >$(FPU_BUILD)/unpack_build.log 2>&1 \
 	  || { tail -40 $(FPU_BUILD)/unpack_build.log; exit 1; }
 

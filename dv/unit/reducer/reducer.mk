@@ -6,12 +6,12 @@ REDUCER_SEEDS  ?= 1 2 3
 REDUCER_FP8    := $(BUILD)/fpu/fp8_table.txt
 REDUCER_RTL    := rtl/msm_pkg.sv $(wildcard rtl/common/*.sv) $(wildcard rtl/macros/*.sv) \
                   rtl/msm_fp32_add.sv rtl/msm_fp32_mul.sv rtl/msm_fp_unpack.sv $(wildcard rtl/msm_reducer*.sv)
-REDUCER_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl \
+REDUCER_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv/tests/fpu \
                   --x-assign unique --x-initial unique -O2 --top-module tb_reducer
 
 .PHONY: reducer-test
 
-$(REDUCER_BUILD)/Vtb_reducer: $(REDUCER_RTL) $(REDUCER_DIR)/tb_reducer.sv $(REDUCER_DIR)/reducer.mk
+$(REDUCER_BUILD)/Vtb_reducer: $(REDUCER_RTL) $(REDUCER_DIR)/tb_reducer.sv dv/tests/fpu/fp8_table.svh $(REDUCER_DIR)/reducer.mk
 	mkdir -p $(REDUCER_BUILD)
 	verilator $(REDUCER_VFLAGS) -Mdir $(REDUCER_BUILD) -o Vtb_reducer $(REDUCER_RTL) \
 	  $(REDUCER_DIR)/tb_reducer.sv >$(REDUCER_BUILD)/build.log 2>&1 || (tail -20 $(REDUCER_BUILD)/build.log; exit 1)
