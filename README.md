@@ -138,8 +138,10 @@ reduced credit pool and its planted fault (`make prove-landing-drain`,
 Mutants m51 and m59 have no target that kills them; they run in CI as
 waived rows (see the known issues). `make soak` runs the random tests on many seeds with
 drawn memory, sink and register settings at both sizes (see `dv/README.rst`).
-A clean `.ci/run` from a fresh clone of the current code (commit b3439cb;
-later commits change only documents), with an empty HOME and nothing else
+A clean `.ci/run` from a fresh clone of the code (commit b3439cb; later
+commits change documents and move the FP8 table loader of two testbenches
+into one include, after which `fp8-unpack-test` and `reducer-test` passed
+again), with an empty HOME and nothing else
 running, passed in 40 minutes 55 seconds on the 8-core machine with one job
 per core. The whole mutant table ran once the tests and the proofs had
 passed, and its longest rows were the two waived ones, which run every
