@@ -1589,8 +1589,14 @@ out of CI (``ci`` set to ``no``), and an open row fails the run.
      - 0
      - 0
      -
-   * - All 85 rows
-     - 74
+   * - ``m81`` to ``m92``
+     - 12
+     - 0
+     - 0
+     - 0
+     -
+   * - All 97 rows
+     - 86
      - 9
      - 2
      - 0

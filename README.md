@@ -379,13 +379,12 @@ be.
 These limit the rate, the timing margin or the area. None changes a result or an order.
 
 - Synthesis (`make synth`) meets 450 MHz by the layout estimate, with less
-  than 111 ps (5% of the period) to spare on four paths of the top: +86 to
-  +95 ps from a reducer's INT8 scale register into its bias register. The
-  next paths the estimate lists run from `i_rst_n` through the gate that
-  closes a port in reset to `s_axi_load_bvalid`, `m_axi_tbl0_rready`,
-  `s_axil_wready` and `s_axi_load_rvalid` (+132 to +160 ps), and take the
-  input and output budgets of the block's constraints (30% of the period
-  each). The estimate report lists at most four paths of each kind, so
+  than 111 ps (5% of the period) to spare on four paths of the top: +55.7 to
+  +106.9 ps in a reducer's INT8 bias adder, from its first stage into the
+  second, and in the backward walk's row locate (+105.3 ps). The next path
+  the estimate lists runs from `i_rst_n` through the gate that closes a port
+  in reset to `m_axis_out_tvalid` (+174 ps), and takes the input and output
+  budgets of the block's constraints (30% of the period each). The estimate report lists at most four paths of each kind, so
   more register-to-register paths under 111 ps may exist. The figures of
   the estimate move by 10 to 40 ps between syntheses of nearly the same RTL,
   and a unit's figure under the ideal clock by up to 200 ps, because
@@ -396,12 +395,12 @@ These limit the rate, the timing margin or the area. None changes a result or an
   of shift decode, shift, normalize and round) and the FP32 adder's first
   and second stages (alignment shift, then a 28-bit ripple add into the
   leading-zero count), which the reducers, merger and optimizer share. The
-  optimizer's pair mask (−1,214 ps), staging count and staging RAM read
-  enables (−1,015 and −1,075 ps) sit behind one unbuffered net of 58 to 60
-  sinks from the staging's oldest-bag register, which the optimizer's own
-  synthesis traces them to; with that net buffered its layout meets. The
-  accumulator RAMs' read address (−574 ps) and the front end's offsets
-  round register (−39 ps) are fan-out too. The optimizer's step has four
+  optimizer's bag count (−1,654 ps) and the paths beside it sit behind one
+  unbuffered net of 58 sinks from the staging's oldest-bag register, which
+  the optimizer's own synthesis traces them to; with that net buffered its
+  layout meets. The accumulator RAMs' read address (−396 ps) and the front
+  end's unique-rows stream buffer count (−274 ps, behind a net of 17 sinks
+  on one NOR2x1) are fan-out too, and both layouts meet setup. The optimizer's step has four
   stages just short under the ideal clock (accumulate −83 ps, the
   divider's shift stage −51 ps, update read pointer −50 ps, denominator
   adder −46 ps). The row locate's stride product, the job
