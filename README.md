@@ -400,10 +400,11 @@ These limit the rate, the timing margin or the area. None changes a result or an
   the optimizer's own synthesis traces them to; with that net buffered its
   layout meets. The accumulator RAMs' read address (−396 ps) and the front
   end's unique-rows stream buffer count (−274 ps, behind a net of 17 sinks
-  on one NOR2x1) are fan-out too, and both layouts meet setup. The optimizer's step has four
-  stages just short under the ideal clock (accumulate −83 ps, the
-  divider's shift stage −51 ps, update read pointer −50 ps, denominator
-  adder −46 ps). The row locate's stride product, the job
+  on one NOR2x1) are fan-out too, and both layouts meet setup. The optimizer's FP32 adders and
+  multipliers share those stages' depth under the ideal clock (the step's
+  accumulate −240 ps, the sum of squares' combine −200 ps, the step's scale
+  multiply −179 ps in this run), as does the divider's last stage (−67 ps),
+  and its update read pointer is −50 ps. The row locate's stride product, the job
   intake's vector count, the backward dispatcher's gradient address and the
   backward walk's offset difference were restructured for the backward
   path, and the tier's row queue head was given a one-hot copy, each now
