@@ -73,7 +73,9 @@ Release 2.0 (commit 9af735b, `ID` 0x4D534D02, the training backward path on
 release 1.0) is the last release stated. This code adds the E4M3 and E5M2
 row formats, whose map entry makes `ID` read 0x4D534D03 as the specification
 gives. Every check of release 2.0 and of the FP8 closure ran on the final
-RTL. All passed but one: the layouts of the front end and the on-chip tier
+RTL (synthesis, the netlist runs, performance and the seed sweep before the
+top's FP8 cover properties were added, which only simulation reads). All
+passed but one: the layouts of the front end and the on-chip tier
 miss hold at the fast corner by 2.2 and 8.9 ps at an output port, after
 three layouts of each (see the known issues). The next release is therefore
 not stated. No known fault corrupts data or hangs the block.
