@@ -284,4 +284,42 @@ module msm_xchg
   assign o_status.wait_src  = wait_src;
   assign o_status.synced    = synced;
 
+`ifndef SYNTHESIS
+  // Lines conserved per source: what the receive port counts as used is the
+  // ring between the two pointers, the rest of the open packet, the packet
+  // being read and a release on its way back, modulo the partition size.
+  for (genvar s = 0; s < NUM_INST; s++) begin : g_conserve
+    logic [PTR_W-1:0] ring;
+    logic [PTR_W-1:0] open_rest;
+    logic [PTR_W-1:0] held;
+    logic [PTR_W-1:0] returning;
+    logic [PTR_W-1:0] used;
+
+    assign ring = u_recv.wr_ptr_r[s] - u_head.rd_ptr_r[s];
+    assign open_rest = u_recv.open_r[s] && u_recv.open_write_r[s] ? PTR_W'(u_recv.remain_r[s]) : '0;
+    assign held = hold_valid && hold_src == INST_W'(s) ? PTR_W'(hold_lines) : '0;
+    assign returning = free_valid && free_src == INST_W'(s) ? PTR_W'(free_lines) : '0;
+    assign used = PTR_W'(u_recv.base_r[s]) + PTR_W'(u_recv.open_res_r[s]);
+
+    a_lines_conserved :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !clear_valid |-> used == ring + open_rest + held + returning);
+  end
+
+  a_rsp_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(
+      o_rsp
+  ));
+  a_ready_outside_reset :
+  assert property (@(posedge i_clk) i_rst_n |-> s_axis_xchg_tready);
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk)
+    !i_rst_n |-> !s_axis_xchg_tready && !m_axis_xchg_tvalid && !o_mem_ready && !o_req_ready
+        && !o_rsp_valid && !o_log_valid);
+  a_one_write_one_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_valid && rd_en |-> wr_addr != rd_addr);
+`endif
+
 endmodule

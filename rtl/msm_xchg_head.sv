@@ -96,9 +96,14 @@ module msm_xchg_head
 
   assign req_pop = req_head_valid && !req_active_r;
 
-  // per-partition head state
+  // per-partition head state; the line count and the read pointer past the
+  // head packet are kept beside its header
   logic  [  USED_W-1:0] avail_r      [NUM_INST];
+  logic  [  USED_W-1:0] avail_more   [NUM_INST];
+  logic  [  USED_W-1:0] avail_less   [NUM_INST];
   logic  [   PTR_W-1:0] rd_ptr_r     [NUM_INST];
+  logic  [   PTR_W-1:0] next_ptr_r   [NUM_INST];
+  logic  [  USED_W-1:0] lines_one_r  [NUM_INST];
   logic  [NUM_INST-1:0] hdr_valid_r;
   logic  [NUM_INST-1:0] fetch_pend_r;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -153,21 +158,30 @@ module msm_xchg_head
     end
   end
 
-  // current source: the lowest one left in the request
+  // Current source: the lowest one left in the request. It is a register,
+  // and the one after it is found ahead, so a decision only selects it.
+  logic [  INST_W-1:0] cs_r;
   logic [  INST_W-1:0] cs;
   logic [NUM_INST-1:0] cs_hot;
   logic                last_src;
+  logic [  INST_W-1:0] cs_after;
+  logic [  INST_W-1:0] cs_first;
 
   always_comb begin
-    cs = '0;
+    cs_after = '0;
+    cs_first = '0;
     for (int s = NUM_INST - 1; s >= 0; s--) begin
-      if (todo_r[s]) begin
-        cs = INST_W'(s);
+      if (todo_r[s] && !cs_hot[s]) begin
+        cs_after = INST_W'(s);
+      end
+      if (req_head.sources[s]) begin
+        cs_first = INST_W'(s);
       end
     end
   end
 
-  assign cs_hot   = NUM_INST'(1) << cs;
+  assign cs       = cs_r;
+  assign cs_hot   = NUM_INST'(1) << cs_r;
   assign last_src = (todo_r & ~cs_hot) == '0;
 
   // response queue and the beats on their way to it
@@ -327,13 +341,15 @@ module msm_xchg_head
   assign o_rd_addr = cons_issue ? {cons_src_r, cons_addr_r} : {fetch_src, rd_ptr_r[fetch_src]};
 
   // take the head packet of a source
-  logic              take;
-  logic [INST_W-1:0] take_src;
-  logic [USED_W-1:0] take_lines;
+  logic                take;
+  logic [  INST_W-1:0] take_src;
+  logic [  USED_W-1:0] take_lines;
+  logic [NUM_INST-1:0] take_hit;
 
   assign take       = (act && d_take) || bg;
   assign take_src   = bg ? bg_src : cs;
-  assign take_lines = USED_W'(hdr_r[take_src].lines) + 1'b1;
+  assign take_lines = lines_one_r[take_src];
+  assign take_hit   = (act && d_take ? cs_hot : '0) | (bg ? NUM_INST'(1) << bg_src : '0);
 
   // read pipeline: issue, RAM output, registered data
   logic               p1_valid_r;
@@ -388,7 +404,10 @@ module msm_xchg_head
   end
 
   // a fetched header lands unless its partition was cleared on the way
+  xhdr_t p2_hdr;
+
   assign p2_load = p2_valid_r && !p2_void_r && !clear_hit[p2_src_r];
+  assign p2_hdr  = xhdr_t'(rdata_r[XHDR_W-1:0]);
 
   always_comb begin
     rsp_push_data      = p2_beat_r;
@@ -423,8 +442,23 @@ module msm_xchg_head
   // what changes a source's flags
   for (genvar s = 0; s < NUM_INST; s++) begin : g_change
     assign change[s] = req_pop || clear_hit[s] || i_started_upd[s]
-        || (take && take_src == INST_W'(s)) || (p2_load && p2_src_r == INST_W'(s))
+        || take_hit[s] || (p2_load && p2_src_r == INST_W'(s))
         || (act_fail && cs == INST_W'(s));
+  end
+
+  for (genvar s = 0; s < NUM_INST; s++) begin : g_avail
+    assign avail_more[s] = avail_r[s] + USED_W'(i_done_valid && i_done_src == INST_W'(s));
+    assign avail_less[s] = avail_more[s] - 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cs_r <= '0;
+    end else if (req_pop) begin
+      cs_r <= cs_first;
+    end else if (act && !d_old) begin
+      cs_r <= cs_after;
+    end
   end
 
   // request, partition and failure state
@@ -477,10 +511,9 @@ module msm_xchg_head
           hdr_valid_r[s]  <= 1'b0;
           fetch_pend_r[s] <= 1'b0;
         end else begin
-          avail_r[s] <= avail_r[s] + USED_W'(i_done_valid && i_done_src == INST_W'(s))
-              - USED_W'(take && take_src == INST_W'(s));
-          if (take && take_src == INST_W'(s)) begin
-            rd_ptr_r[s]    <= rd_ptr_r[s] + PTR_W'(take_lines);
+          avail_r[s] <= take_hit[s] ? avail_less[s] : avail_more[s];
+          if (take_hit[s]) begin
+            rd_ptr_r[s]    <= next_ptr_r[s];
             hdr_valid_r[s] <= 1'b0;
           end
         end
@@ -507,7 +540,9 @@ module msm_xchg_head
       fail_seq_r[i_clear_src] <= cur_seq_r;
     end
     if (p2_load) begin
-      hdr_r[p2_src_r] <= xhdr_t'(rdata_r[XHDR_W-1:0]);
+      hdr_r[p2_src_r]       <= p2_hdr;
+      lines_one_r[p2_src_r] <= USED_W'(p2_hdr.lines) + 1'b1;
+      next_ptr_r[p2_src_r]  <= rd_ptr_r[p2_src_r] + PTR_W'(p2_hdr.lines) + 1'b1;
     end
   end
 
@@ -520,7 +555,7 @@ module msm_xchg_head
       cons_first_r <= 1'b1;
       cons_done_r  <= last_src;
       cons_lines_r <= take_lines;
-      cons_end_r   <= rd_ptr_r[cs] + PTR_W'(take_lines);
+      cons_end_r   <= next_ptr_r[cs];
       cons_void_r  <= 1'b0;
     end else begin
       if (cons_issue) begin

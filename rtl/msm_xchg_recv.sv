@@ -196,20 +196,31 @@ module msm_xchg_recv
   assign hold_here  = i_hold_valid && i_hold_src == src;
   assign clear_ptr  = hold_here ? i_hold_end : wr_base;
 
-  // committed lines: a packet counts once complete, and leaves when released
-  logic [USED_W-1:0] base_add;
-  logic [USED_W-1:0] base_nxt [NUM_INST];
-
-  assign base_add = part_write && !part_open ? USED_W'(1)
-      : data_write && data_last ? open_res_r[src] : '0;
+  // Committed lines: a packet counts once complete, and leaves when
+  // released. Each source decodes its own beat from its own state, to keep
+  // the source select out of the sum.
+  logic [USED_W-1:0] base_nxt[NUM_INST];
 
   for (genvar s = 0; s < NUM_INST; s++) begin : g_base
+    logic              hit;
+    logic              whole;
+    logic              ends;
     logic [USED_W-1:0] add;
     logic [USED_W-1:0] sub;
 
-    assign add = src == INST_W'(s) ? base_add : '0;
+    assign hit = beat_valid_r && src == INST_W'(s) && synced_r[s];
+    assign whole = hit && beat_head_r && hdr.kind == XK_PARTIAL && hdr.lines == '0 && fits[s]
+        && !fail_hit[s];
+    assign ends = hit && !beat_head_r && open_r[s] && open_write_r[s] && remain_r[s] == REM_W'(1);
+    assign add = whole ? USED_W'(1) : ends ? open_res_r[s] : '0;
     assign sub = i_free_valid && i_free_src == INST_W'(s) ? i_free_lines : '0;
     assign base_nxt[s] = base_r[s] + add - sub;
+
+`ifndef SYNTHESIS
+    a_base_decode :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (whole || ends) == (complete && src == INST_W'(s)));
+`endif
   end
 
   // partition and packet state

@@ -82,7 +82,14 @@ module msm_xchg_send
   logic                in_pkt_r;
   logic [NUM_INST-1:0] self_hot;
 
-  assign self_hot = NUM_INST'(1) << i_instance_id;
+  // the instance number is static, so it is taken through a register
+  logic [  INST_W-1:0] self_r;
+
+  always_ff @(posedge i_clk) begin
+    self_r <= i_instance_id;
+  end
+
+  assign self_hot = NUM_INST'(1) << self_r;
 
   // output register
   logic                out_valid;
@@ -167,7 +174,7 @@ module msm_xchg_send
 
   always_comb begin
     hdr = '0;
-    hdr.src = i_instance_id;
+    hdr.src = self_r;
     if (sel_sync) begin
       hdr.kind = XK_SYNC;
       hdr.dest = sync_dest;
@@ -197,7 +204,7 @@ module msm_xchg_send
   assign beat_last    = sel_data ? mem.last : !sel_part || part_lines == '0;
   assign beat_bag_end = sel_data ? mem.last : sel_part && part_lines == '0;
   assign beat_data    = sel_data ? mem.data : LINE_W'(hdr);
-  assign out_data     = {beat_bag_end, beat_head, beat_last, i_instance_id, beat_dest, beat_data};
+  assign out_data     = {beat_bag_end, beat_head, beat_last, self_r, beat_dest, beat_data};
 
   msm_skid #(
       .WIDTH(OUT_W)

@@ -1,0 +1,10 @@
+rtl/msm_pkg.sv
+rtl/msm_xchg_pkg.sv
+rtl/common/msm_skid.sv
+rtl/common/msm_fifo.sv
+rtl/common/msm_ram_1r1w.sv
+rtl/msm_xchg_recv.sv
+rtl/msm_xchg_head.sv
+rtl/msm_xchg_send.sv
+rtl/msm_xchg_log.sv
+rtl/msm_xchg.sv
