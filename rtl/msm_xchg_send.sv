@@ -82,11 +82,14 @@ module msm_xchg_send
   logic                in_pkt_r;
   logic [NUM_INST-1:0] self_hot;
 
-  // the instance number is static, so it is taken through a register
+  // the instance number and the peer mask are static, so they are taken
+  // through registers
   logic [  INST_W-1:0] self_r;
+  logic [NUM_INST-1:0] peers_r;
 
   always_ff @(posedge i_clk) begin
-    self_r <= i_instance_id;
+    self_r  <= i_instance_id;
+    peers_r <= i_peers;
   end
 
   assign self_hot = NUM_INST'(1) << self_r;
@@ -119,7 +122,7 @@ module msm_xchg_send
 
   assign mk_head    = mem_valid && mem.marker;
   assign part_head  = mem_valid && !mem.marker && !in_pkt_r;
-  assign mk_left    = i_peers & synced_to_r & ~self_hot & ~mk_sent_r;
+  assign mk_left    = peers_r & synced_to_r & ~self_hot & ~mk_sent_r;
   assign part_lines = mem.empty || mem.poison ? '0 : mem.lines;
   assign part_cost  = USED_W'(part_lines) + 1'b1;
 
@@ -272,7 +275,7 @@ module msm_xchg_send
       end
 
       if (i_enable && !enable_r) begin
-        sync_pend_r <= sync_pend_r | (i_peers & ~self_hot);
+        sync_pend_r <= sync_pend_r | (peers_r & ~self_hot);
       end
       if (i_clear_valid && enable_r) begin
         sync_pend_r[i_clear_src] <= 1'b1;
