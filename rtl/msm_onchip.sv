@@ -73,25 +73,6 @@ module msm_onchip
   localparam int SLOT_HI = 1;
   localparam int SLOT_M = 2;
 
-  // maintenance requesters in round-robin order; the merged line of a
-  // read-modify-write bypasses the rotation
-  localparam int REQS = 4;
-  localparam int REQ_WOP = 0;
-  localparam int REQ_ROP = 1;
-  localparam int REQ_SCRUB = 2;
-  localparam int REQ_UPD = 3;
-
-  typedef enum logic [2:0] {
-    MOP_LOAD_READ    = 3'd0,
-    MOP_READ_ERR     = 3'd1,
-    MOP_RMW_READ     = 3'd2,
-    MOP_WRITE        = 3'd3,
-    MOP_RMW_WRITE    = 3'd4,
-    MOP_SCRUB        = 3'd5,
-    MOP_UPD_WRITE    = 3'd6,
-    MOP_UPD_RMW_READ = 3'd7
-  } mop_e;
-
   typedef struct packed {
     logic valid;
     logic scrub_ok;
@@ -138,32 +119,12 @@ module msm_onchip
   logic                         upd_rmw_valid;
   logic [      TIER_LINE_W-1:0] upd_rmw_line;
   logic [      CODE_LINE_W-1:0] upd_rmw_code;
-  logic [             REQS-1:0] turn_valid;
-  logic [             REQS-1:0] turn_write;
-  logic [             REQS-1:0] turn_rmw;
-  logic [      TIER_LINE_W-1:0] turn_line      [       REQS];
-  logic [             REQS-1:0] turn_pick;
   logic                         wop_grant;
   logic                         rop_grant;
   logic                         scrub_grant;
   logic                         upd_grant;
-  logic                         rmw_next;
-  logic                         pick_grant;
-  mop_e                         pick_kind;
-  logic [      TIER_LINE_W-1:0] pick_line;
-  logic [      CODE_LINE_W-1:0] pick_code;
-  logic                         next_write;
-  logic                         next_bank_use;
-  logic [      TIER_LINE_W-1:0] next_line;
-  logic                         m_valid_r;
-  mop_e                         m_kind_r;
-  logic [      TIER_LINE_W-1:0] m_line_r;
-  logic [      CODE_LINE_W-1:0] m_code_r;
-  logic [        LOAD_ID_W-1:0] m_id_r;
-  logic                         m_last_r;
-  logic [                  1:0] m_resp_r;
-  logic                         block_valid_r;
-  logic [           BANK_W-1:0] block_bank_r;
+  logic                         block_valid;
+  logic [           BANK_W-1:0] block_bank;
   logic                         m_grant;
   mop_e                         m_kind;
   logic [      TIER_LINE_W-1:0] m_line;
@@ -171,9 +132,11 @@ module msm_onchip
   logic                         m_write;
   logic                         m_read;
   logic                         m_bank_use;
-  logic                         cancel_r;
-  logic [      TIER_LINE_W-1:0] cancel_line_r;
-  logic                         tw_done_r;
+  logic [        LOAD_ID_W-1:0] m_id;
+  logic                         m_last;
+  logic [                  1:0] m_resp;
+  logic                         cancel_valid;
+  logic [      TIER_LINE_W-1:0] cancel_line;
 
   // banks
   logic [        NUM_BANKS-1:0] bank_ce_r;
@@ -210,6 +173,7 @@ module msm_onchip
   logic                         load_idle;
   logic                         scrub_idle;
   logic                         upd_idle;
+  logic                         maint_idle;
 
   // nothing is accepted until the cycle after reset
   always_ff @(posedge i_clk) begin
@@ -237,8 +201,8 @@ module msm_onchip
       .o_rb_valid   (o_rb_valid),
       .i_rb_ready   (i_rb_ready),
       .o_rb         (o_rb),
-      .i_block_valid(block_valid_r),
-      .i_block_bank (block_bank_r),
+      .i_block_valid(block_valid),
+      .i_block_bank (block_bank),
       .o_lo_grant   (lo_grant),
       .o_lo_line    (lo_line),
       .o_lo_tag     (lo_rob),
@@ -330,8 +294,8 @@ module msm_onchip
       .i_cand_valid  (scrub_cand),
       .i_cand_line   (scrub_cand_line),
       .i_cand_code   (dec_code),
-      .i_cancel_valid(cancel_r),
-      .i_cancel_line (cancel_line_r),
+      .i_cancel_valid(cancel_valid),
+      .i_cancel_line (cancel_line),
       .o_scrub_valid (scrub_valid),
       .o_scrub_line  (scrub_line),
       .o_scrub_code  (scrub_code),
@@ -365,156 +329,60 @@ module msm_onchip
       .o_idle      (upd_idle)
   );
 
-  // maintenance turns; the merged line of a read-modify-write takes the next cycle's slot
-  assign rmw_next = res[SLOT_M].valid
-      && (res[SLOT_M].kind == MOP_RMW_READ || res[SLOT_M].kind == MOP_UPD_RMW_READ);
-
-  always_comb begin
-    turn_valid[REQ_WOP]   = wop_valid;
-    turn_write[REQ_WOP]   = 1'b1;
-    turn_rmw[REQ_WOP]     = wop_rmw;
-    turn_line[REQ_WOP]    = wop_line;
-    turn_valid[REQ_ROP]   = rop_valid;
-    turn_write[REQ_ROP]   = 1'b0;
-    turn_rmw[REQ_ROP]     = 1'b0;
-    turn_line[REQ_ROP]    = rop_line;
-    turn_valid[REQ_SCRUB] = scrub_valid;
-    turn_write[REQ_SCRUB] = 1'b0;
-    turn_rmw[REQ_SCRUB]   = 1'b0;
-    turn_line[REQ_SCRUB]  = scrub_line;
-    turn_valid[REQ_UPD]   = upd_valid;
-    turn_write[REQ_UPD]   = 1'b1;
-    turn_rmw[REQ_UPD]     = upd_rmw;
-    turn_line[REQ_UPD]    = upd_line;
-  end
-
-  msm_onchip_turns #(
+  // maintenance turns and access
+  msm_onchip_maint #(
       .NUM_BANKS  (NUM_BANKS),
-      .REQS       (REQS),
-      .OPEN_STAGES(READ_STAGES)
-  ) u_turns (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(turn_valid),
-      .i_write(turn_write),
-      .i_rmw  (turn_rmw),
-      .i_line (turn_line),
-      .i_block(rmw_next),
-      .o_pick (turn_pick),
-      .o_grant(pick_grant)
+      .READ_STAGES(READ_STAGES)
+  ) u_maint (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_wop_valid      (wop_valid),
+      .i_wop_rmw        (wop_rmw),
+      .i_wop_line       (wop_line),
+      .i_wop_code       (wop_code),
+      .o_wop_grant      (wop_grant),
+      .i_rop_valid      (rop_valid),
+      .i_rop_err        (rop_err),
+      .i_rop_line       (rop_line),
+      .i_rop_id         (rop_id),
+      .i_rop_last       (rop_last),
+      .i_rop_resp       (rop_resp),
+      .o_rop_grant      (rop_grant),
+      .i_scrub_valid    (scrub_valid),
+      .i_scrub_line     (scrub_line),
+      .i_scrub_code     (scrub_code),
+      .o_scrub_grant    (scrub_grant),
+      .i_upd_valid      (upd_valid),
+      .i_upd_rmw        (upd_rmw),
+      .i_upd_line       (upd_line),
+      .i_upd_code       (upd_code),
+      .o_upd_grant      (upd_grant),
+      .i_rmw_valid      (rmw_valid),
+      .i_rmw_line       (rmw_line),
+      .i_rmw_code       (rmw_code),
+      .i_upd_rmw_valid  (upd_rmw_valid),
+      .i_upd_rmw_line   (upd_rmw_line),
+      .i_upd_rmw_code   (upd_rmw_code),
+      .i_res_valid      (res[SLOT_M].valid),
+      .i_res_kind       (res[SLOT_M].kind),
+      .i_res_line       (res[SLOT_M].line),
+      .o_block_valid    (block_valid),
+      .o_block_bank     (block_bank),
+      .o_access_valid   (m_grant),
+      .o_access_kind    (m_kind),
+      .o_access_line    (m_line),
+      .o_access_code    (m_code),
+      .o_access_write   (m_write),
+      .o_access_read    (m_read),
+      .o_access_bank_use(m_bank_use),
+      .o_access_id      (m_id),
+      .o_access_last    (m_last),
+      .o_access_resp    (m_resp),
+      .o_cancel_valid   (cancel_valid),
+      .o_cancel_line    (cancel_line),
+      .o_tw_done        (o_tw_done),
+      .o_idle           (maint_idle)
   );
-
-  assign wop_grant   = turn_pick[REQ_WOP];
-  assign rop_grant   = turn_pick[REQ_ROP];
-  assign scrub_grant = turn_pick[REQ_SCRUB];
-  assign upd_grant   = turn_pick[REQ_UPD];
-
-  always_comb begin
-    pick_kind = MOP_SCRUB;
-    pick_line = scrub_line;
-    pick_code = scrub_code;
-    if (turn_pick[REQ_WOP]) begin
-      pick_kind = wop_rmw ? MOP_RMW_READ : MOP_WRITE;
-      pick_line = wop_line;
-      pick_code = wop_code;
-    end else if (turn_pick[REQ_ROP]) begin
-      pick_kind = rop_err ? MOP_READ_ERR : MOP_LOAD_READ;
-      pick_line = rop_line;
-    end else if (turn_pick[REQ_UPD]) begin
-      pick_kind = upd_rmw ? MOP_UPD_RMW_READ : MOP_UPD_WRITE;
-      pick_line = upd_line;
-      pick_code = upd_code;
-    end
-  end
-
-  // maintenance grant register; the row arbiter sees its bank from a flop
-  // instead of waiting on the scrub queue and the rotation in the same cycle
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      m_valid_r <= 1'b0;
-    end else begin
-      m_valid_r <= pick_grant;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (pick_grant) begin
-      m_kind_r <= pick_kind;
-      m_line_r <= pick_line;
-      m_code_r <= pick_code;
-      m_id_r   <= rop_id;
-      m_last_r <= rop_last;
-      m_resp_r <= rop_resp;
-    end
-  end
-
-  // next cycle's maintenance access
-  assign next_line = rmw_next ? res[SLOT_M].line : pick_line;
-  assign next_write = rmw_next || (wop_grant && !wop_rmw) || (upd_grant && !upd_rmw);
-  assign next_bank_use = rmw_next || (pick_grant && !(rop_grant && rop_err));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      block_valid_r <= 1'b0;
-    end else begin
-      block_valid_r <= next_bank_use;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    block_bank_r <= next_line[BANK_W-1:0];
-  end
-
-  // maintenance access
-  assign m_grant = rmw_valid || upd_rmw_valid || m_valid_r;
-
-  always_comb begin
-    m_kind = m_kind_r;
-    m_line = m_line_r;
-    m_code = m_code_r;
-    if (rmw_valid) begin
-      m_kind = MOP_RMW_WRITE;
-      m_line = rmw_line;
-      m_code = rmw_code;
-    end else if (upd_rmw_valid) begin
-      m_kind = MOP_RMW_WRITE;
-      m_line = upd_rmw_line;
-      m_code = upd_rmw_code;
-    end
-  end
-
-  assign m_write = m_kind == MOP_WRITE || m_kind == MOP_RMW_WRITE || m_kind == MOP_SCRUB
-      || m_kind == MOP_UPD_WRITE;
-  assign m_read = m_kind == MOP_LOAD_READ || m_kind == MOP_READ_ERR || m_kind == MOP_RMW_READ
-      || m_kind == MOP_UPD_RMW_READ;
-  assign m_bank_use = m_kind != MOP_READ_ERR;
-
-  // an optimizer line is done in the cycle its bank write is issued
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tw_done_r <= 1'b0;
-    end else begin
-      tw_done_r <= upd_rmw_valid || (m_valid_r && m_kind_r == MOP_UPD_WRITE);
-    end
-  end
-
-  // gated so that no pulse is seen in the first cycle of reset
-  assign o_tw_done = tw_done_r && i_rst_n;
-
-  // A line write cancels every scrub of its line read before it. The cancel is
-  // registered from the grant, so it is up in the write's own access cycle,
-  // where a scrub of the line granted behind the write must already be dropped.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cancel_r <= 1'b0;
-    end else begin
-      cancel_r <= next_write;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    cancel_line_r <= next_line;
-  end
 
   // bank commands
   always_comb begin
@@ -583,9 +451,9 @@ module msm_onchip
     tag_in[SLOT_M].scrub_ok  = m_kind == MOP_LOAD_READ;
     tag_in[SLOT_M].line      = m_line;
     tag_in[SLOT_M].kind      = m_kind;
-    tag_in[SLOT_M].id        = m_id_r;
-    tag_in[SLOT_M].last      = m_last_r;
-    tag_in[SLOT_M].resp      = m_resp_r;
+    tag_in[SLOT_M].id        = m_id;
+    tag_in[SLOT_M].last      = m_last;
+    tag_in[SLOT_M].resp      = m_resp;
   end
 
   always_ff @(posedge i_clk) begin
@@ -616,7 +484,7 @@ module msm_onchip
       tag_r[0][sl].resp     <= tag_in[sl].resp;
       for (int st = 1; st < READ_STAGES; st++) begin
         tag_r[st][sl].scrub_ok <= tag_r[st-1][sl].scrub_ok
-            && !(cancel_r && tag_r[st-1][sl].line == cancel_line_r);
+            && !(cancel_valid && tag_r[st-1][sl].line == cancel_line);
         tag_r[st][sl].line <= tag_r[st-1][sl].line;
         tag_r[st][sl].rob <= tag_r[st-1][sl].rob;
         tag_r[st][sl].kind <= tag_r[st-1][sl].kind;
@@ -693,17 +561,14 @@ module msm_onchip
     end
   end
 
-  assign o_idle = rows_idle && load_idle && scrub_idle && upd_idle && !m_valid_r
-      && stage_busy == '0 && corr_count_r == '0 && uncorr_count_r == '0 && !tw_done_r;
+  assign o_idle = rows_idle && load_idle && scrub_idle && upd_idle && maint_idle
+      && stage_busy == '0 && corr_count_r == '0 && uncorr_count_r == '0;
 
 `ifndef SYNTHESIS
   logic                   line_write;
-  logic                   rmw_read;
-  logic                   rmw_write;
   logic [READ_STAGES-1:0] written_valid_r;
   logic [TIER_LINE_W-1:0] written_line_r  [   READ_STAGES];
   logic                   barred_r        [2**TIER_LINE_W];
-  logic                   rmw_open_r      [2**TIER_LINE_W];
   logic [      SLOTS-1:0] fresh_corr;
   logic                   scrub_barred;
 
@@ -758,44 +623,6 @@ module msm_onchip
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     m_grant && m_kind == MOP_SCRUB |-> !scrub_barred);
 
-  // no other write or read-modify-write of a line between the read and the
-  // merged write of a read-modify-write
-  assign rmw_read  = m_grant && (m_kind == MOP_RMW_READ || m_kind == MOP_UPD_RMW_READ);
-  assign rmw_write = m_grant && m_kind == MOP_RMW_WRITE;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int l = 0; l < 2 ** TIER_LINE_W; l++) begin
-        rmw_open_r[l] <= 1'b0;
-      end
-    end else begin
-      if (rmw_write) begin
-        rmw_open_r[m_line] <= 1'b0;
-      end
-      if (rmw_read) begin
-        rmw_open_r[m_line] <= 1'b1;
-      end
-    end
-  end
-
-  a_rmw_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    m_grant && (rmw_read || m_kind == MOP_WRITE || m_kind == MOP_UPD_WRITE) |-> !rmw_open_r[m_line]);
-  a_rmw_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rmw_write |-> rmw_open_r[m_line]);
-  a_rmw_slot_reserved :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rmw_next |=> rmw_valid != upd_rmw_valid);
-  a_rmw_slot_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rmw_valid || upd_rmw_valid |-> !m_valid_r && !(rmw_valid && upd_rmw_valid));
-  a_block_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    block_valid_r == (m_grant && m_bank_use)
-    && (!block_valid_r || block_bank_r == m_line[BANK_W-1:0]));
-  a_cancel_with_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cancel_r == line_write
-    && (!cancel_r || cancel_line_r == m_line));
   a_ready_in_reset :
   assert property (@(posedge i_clk)
     !i_rst_n || !live_r |-> !o_row_ready && !s_axi_awready && !s_axi_wready && !s_axi_arready

@@ -432,6 +432,18 @@ package msm_pkg;
     logic err;
   } sreg_rsp_t;
 
+  // on-chip tier maintenance accesses, as granted and as tagged through the read pipeline
+  typedef enum logic [2:0] {
+    MOP_LOAD_READ    = 3'd0,
+    MOP_READ_ERR     = 3'd1,
+    MOP_RMW_READ     = 3'd2,
+    MOP_WRITE        = 3'd3,
+    MOP_RMW_WRITE    = 3'd4,
+    MOP_SCRUB        = 3'd5,
+    MOP_UPD_WRITE    = 3'd6,
+    MOP_UPD_RMW_READ = 3'd7
+  } mop_e;
+
   // lines that the tier's ecc reports in one cycle, one per read slot at most
   localparam int ECC_EV_W = 2;
 

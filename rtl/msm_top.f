@@ -73,6 +73,7 @@ rtl/msm_onchip_merge.sv
 rtl/msm_onchip_load.sv
 rtl/msm_onchip_scrub.sv
 rtl/msm_onchip_turns.sv
+rtl/msm_onchip_maint.sv
 rtl/msm_onchip_update.sv
 rtl/msm_onchip.sv
 rtl/msm_top.sv

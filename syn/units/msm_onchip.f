@@ -12,5 +12,6 @@ rtl/msm_onchip_load.sv
 rtl/msm_onchip_rows.sv
 rtl/msm_onchip_scrub.sv
 rtl/msm_onchip_turns.sv
+rtl/msm_onchip_maint.sv
 rtl/msm_onchip_update.sv
 rtl/msm_onchip.sv
