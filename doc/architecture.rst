@@ -361,11 +361,12 @@ reducer. Load-port accesses share the arbiter and are granted within a
 bounded number of cycles.
 
 Load writes, load reads and scrubs take turns for one maintenance access per
-cycle. The turn is decided and registered a cycle before the access reaches
-the banks, so the row arbiter starts each cycle knowing which bank the
-maintenance access holds and never waits on the scrub queue. The merged write
-of a read-modify-write bypasses the turns. It is known a cycle ahead from the
-decoded read, and no other maintenance access is granted in that cycle.
+cycle (``msm_onchip_maint``). The turn is decided and registered a cycle
+before the access reaches the banks, so the row arbiter starts each cycle
+knowing which bank the maintenance access holds and never waits on the scrub
+queue. The merged write of a read-modify-write bypasses the turns. It is
+known a cycle ahead from the decoded read, and no other maintenance access is
+granted in that cycle.
 
 Each 64-bit word has a Hsiao (72,64) code. Data bit ``c`` has, as its column
 of the parity-check matrix, the ``c``-th eight-bit value of weight three in

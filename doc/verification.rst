@@ -1744,13 +1744,14 @@ the ``m26`` proof.
 - ``m26`` sets the id, last and response fields of the on-chip tier's
   high row slot read tag to ones instead of zeros. Only the maintenance
   slot's tag carries those fields to the load port, so the high slot's
-  copies are read by nothing. Its proof (``m26.eqy``, 105 s) leaves the
-  tag itself unmatched, so that it is compared only through what reads it,
-  and keeps every signal's bits in one partition. It reads the row path,
-  load port, scrub, encoders, decoders, banks and FIFOs below the tier as
-  black boxes, which leaves 205 partitions of the 2,686 that took 26 minutes
-  before. The SAT solver gets 10 s a partition, and the three 16-way bank
-  read multiplexers that need longer go on to SymbiYosys with Bitwuzla.
+  copies are read by nothing. Its proof (``m26.eqy``) leaves the tag
+  itself unmatched, so that it is compared only through what reads it, and
+  keeps every signal's bits in one partition. It reads the row path, load
+  port, scrub, maintenance access, encoders, decoders, banks and FIFOs below
+  the tier as black boxes, which leaves 174 partitions of the 2,686 that
+  took 26 minutes before. The SAT solver gets 10 s a partition, and the
+  three 16-way bank read multiplexers that need longer go on to SymbiYosys
+  with Bitwuzla. A run of this proof alone took 83 s.
 - ``m58`` narrows the cast of the read engine's latency probe count to
   ``LAT_W`` bits. The count has no bit above them, so both copies elaborate
   to the same logic. Its proof (``m58.eqy``, 55 s) keeps every

@@ -367,8 +367,6 @@ be.
   and the ports take the mean insertion delay, so about 55,000 hold buffers
   went onto the optimizer's inputs. Timing the ports at the registers' own
   mean would avoid them, but changes the method of every unit.
-- `msm_onchip` (826 lines with its assertions) is past the size at which a
-  module is usually split.
 - A tier line whose word turns uncorrectable between the target row's read
   (which would have skipped the row) and its write-back loses the row's
   bytes in that word when the row covers the word only in part: the
