@@ -67,6 +67,10 @@ RowLookup ReferenceModel::lookup(const MapEntry& entry, uint32_t index) const {
   const Range& hit = entry.ranges[range];
   row.tier = hit.tier;
   row.format = hit.format;
+  if (exchange_ && hit.remote) {
+    row.remote = true;
+    return row;
+  }
   row.lines = row_lines(hit.format, entry.dim);
   row.line = (hit.base + static_cast<uint64_t>(index - first_row) * hit.stride) & kLineMask;
   if (hit.tier == Tier::kOffChip) {
@@ -122,6 +126,18 @@ std::vector<uint32_t> ReferenceModel::pool_bag(const JobDesc& job, const TableDe
                                                const ModelMemories& memories, uint32_t& cause,
                                                JobStatistics& stats) const {
   (void)job;
+  bool rows = false;
+  std::vector<uint32_t> result = local_partial(table, entry, indices, weights, memories, cause, stats, rows, nullptr);
+  if (table.mode == PoolMode::kMean && !indices.empty()) mean_scale(result, static_cast<uint32_t>(indices.size()));
+  return result;
+}
+
+std::vector<uint32_t> ReferenceModel::local_partial(const TableDesc& table, const MapEntry& entry,
+                                                    const std::vector<uint32_t>& indices,
+                                                    const std::vector<uint32_t>& weights,
+                                                    const ModelMemories& memories, uint32_t& cause,
+                                                    JobStatistics& stats, bool& rows,
+                                                    std::vector<ReducedRow>* reduced) const {
   const uint32_t dim = entry.dim;
   const bool weighted = table.mode == PoolMode::kWeightedSum;
   std::array<std::array<std::vector<uint32_t>, 4>, 2> partial;
@@ -136,6 +152,11 @@ std::vector<uint32_t> ReferenceModel::pool_bag(const JobDesc& job, const TableDe
     const RowLookup lookup_result = lookup(entry, indices[i]);
     if (lookup_result.address_error) {
       cause |= kCauseRowAddr;
+      continue;
+    }
+    // another member reduces it, and only a sharded table may have such rows
+    if (lookup_result.remote) {
+      if (!table.sharded) cause |= kCauseRowAddr;
       continue;
     }
     const unsigned path = lookup_result.tier == Tier::kOnChip ? 1 : 0;
@@ -166,6 +187,16 @@ std::vector<uint32_t> ReferenceModel::pool_bag(const JobDesc& job, const TableDe
       }
     }
     element_values(lookup_result.format, dim, entry.exp_offset, row.data(), values);
+    if (reduced) {
+      ReducedRow kept;
+      kept.index = indices[i];
+      kept.format = lookup_result.format;
+      kept.tier = lookup_result.tier;
+      if (weighted) kept.weight = weights[i];
+      kept.exp_offset = entry.exp_offset;
+      kept.bytes.assign(row.begin(), row.begin() + row_bytes(lookup_result.format, dim));
+      reduced->push_back(std::move(kept));
+    }
     const unsigned accumulator = ordinal[path] % 4;
     ++ordinal[path];
     for (uint32_t e = 0; e < dim; ++e) {
@@ -186,6 +217,7 @@ std::vector<uint32_t> ReferenceModel::pool_bag(const JobDesc& job, const TableDe
   }
   const bool has_on = ordinal[1] > 0;
   const bool has_off = ordinal[0] > 0;
+  rows = has_on || has_off;
   for (uint32_t e = 0; e < dim; ++e) {
     if (has_on && has_off) {
       result[e] = fp32_add(path_sum[1][e], path_sum[0][e]);
@@ -197,11 +229,29 @@ std::vector<uint32_t> ReferenceModel::pool_bag(const JobDesc& job, const TableDe
       result[e] = 0;
     }
   }
-  if (table.mode == PoolMode::kMean && !indices.empty()) {
-    const uint32_t reciprocal = fp32_reciprocal(static_cast<uint32_t>(indices.size()));
-    for (uint32_t e = 0; e < dim; ++e) result[e] = fp32_mul(result[e], reciprocal);
-  }
   return result;
+}
+
+void mean_scale(std::vector<uint32_t>& values, uint32_t length) {
+  const uint32_t reciprocal = fp32_reciprocal(length);
+  for (auto& value : values) value = fp32_mul(value, reciprocal);
+}
+
+void shape_vector(ExpectedVector& vector, uint32_t dim, bool bf16_out, const std::vector<uint32_t>* pooled) {
+  vector.beats = output_beats(bf16_out, dim);
+  const uint32_t bytes = bf16_out ? 2 * dim : 4 * dim;
+  vector.last_bytes = bytes - (vector.beats - 1) * kLineBytes;
+  vector.data.assign(size_t{vector.beats} * kLineBytes, 0);
+  if (!pooled) return;
+  for (uint32_t e = 0; e < dim; ++e) {
+    if (bf16_out) {
+      const uint16_t half = fp32_to_bf16_rne((*pooled)[e]);
+      vector.data[2 * e] = static_cast<uint8_t>(half);
+      vector.data[2 * e + 1] = static_cast<uint8_t>(half >> 8);
+    } else {
+      for (int b = 0; b < 4; ++b) vector.data[4 * e + b] = static_cast<uint8_t>((*pooled)[e] >> (8 * b));
+    }
+  }
 }
 
 void ReferenceModel::read_offchip(const ModelMemories& memories, uint64_t address, uint8_t* data,
@@ -224,6 +274,44 @@ void ReferenceModel::read_offchip(const ModelMemories& memories, uint64_t addres
     }
     done += chunk;
   }
+}
+
+void ReferenceModel::share_bag(const JobDesc& job, const TableDesc& table, const MapEntry& entry,
+                               const std::vector<uint32_t>& indices, const std::vector<uint32_t>& weights,
+                               const ModelMemories& memories, bool fetch, uint32_t cause, ExpectedVector& vector,
+                               JobResult& result) const {
+  MemberBag bag;
+  bag.sample = vector.sample;
+  bag.position = vector.position;
+  bag.table = table.table;
+  bag.home = table.home;
+  bag.members = table.members;
+  bag.dim = entry.dim;
+  bag.length = vector.length;
+  if (fetch) {
+    bag.values = local_partial(table, entry, indices, weights, memories, cause, result.stats, bag.rows,
+                               collect_rows ? &bag.reduced : nullptr);
+  } else {
+    bag.values.assign(entry.dim, 0);
+  }
+  bag.cause = cause;
+  if (cause) ++result.stats.poisoned_bags;
+
+  // a member's bag leaves as a packet and its slot frees without a vector; a
+  // home bag's vector and log entry wait for the combine
+  if (table.home != instance_) {
+    if (cause) result.log.push_back(LogEntry{LogSource::kBag, job.tag, vector.sample, table.table, cause});
+  } else {
+    vector.pending = true;
+    vector.poison = cause != 0;
+    vector.cause = cause;
+    shape_vector(vector, entry.dim, job.bf16_out, nullptr);
+    bag.vector = result.vectors.size();
+    bag.log = result.log.size();
+    result.log.push_back(LogEntry{LogSource::kBag, job.tag, vector.sample, table.table, cause});
+    result.vectors.push_back(std::move(vector));
+  }
+  result.member_bags.push_back(std::move(bag));
 }
 
 JobResult ReferenceModel::run_job(const JobDesc& job, const ModelMemories& memories) const {
@@ -261,13 +349,20 @@ JobResult ReferenceModel::run_forward(const JobDesc& job_in, const ModelMemories
   for (uint32_t t = 0; t < job.tables; ++t) {
     memories.host->read(job.table_list + uint64_t{t} * kLineBytes, raw, kLineBytes);
     TableDesc table = decode_table_(raw);
+    if (!exchange_) {
+      table.sharded = false;
+      table.home = 0;
+      table.members = 0;
+    }
     table.offsets &= kAddressMask & ~uint64_t{3};
     table.indices &= kAddressMask & ~uint64_t{3};
     table.weights &= kAddressMask & ~uint64_t{3};
     result.table_list.push_back(table);
   }
   for (const auto& table : result.table_list) {
-    if (table.mode == PoolMode::kReserved || map_[job.copy & 1][table.table & 0xFF].dim == 0) {
+    const bool group_bad =
+        table.sharded && (!((table.members >> table.home) & 1) || !((table.members >> instance_) & 1));
+    if (table.mode == PoolMode::kReserved || map_[job.copy & 1][table.table & 0xFF].dim == 0 || group_bad) {
       return abort(kCauseTableBad, table.table);
     }
   }
@@ -345,31 +440,22 @@ JobResult ReferenceModel::run_forward(const JobDesc& job_in, const ModelMemories
         }
       }
       vector.length = static_cast<uint32_t>(vector.indices.size());
+      if (table.sharded) {
+        share_bag(job, table, entry, indices, weights, memories, fetch, cause, vector, result);
+        continue;
+      }
       std::vector<uint32_t> pooled;
       if (fetch) {
         pooled = pool_bag(job, table, entry, indices, weights, memories, cause, result.stats);
       }
 
-      vector.beats = output_beats(job.bf16_out, entry.dim);
-      const uint32_t bytes = job.bf16_out ? 2 * entry.dim : 4 * entry.dim;
-      vector.last_bytes = bytes - (vector.beats - 1) * kLineBytes;
-      vector.data.assign(size_t{vector.beats} * kLineBytes, 0);
       if (cause) {
         vector.poison = true;
         vector.cause = cause;
         ++result.stats.poisoned_bags;
         result.log.push_back(LogEntry{LogSource::kBag, job.tag, sample, table.table, cause});
-      } else {
-        for (uint32_t e = 0; e < entry.dim; ++e) {
-          if (job.bf16_out) {
-            const uint16_t half = fp32_to_bf16_rne(pooled[e]);
-            vector.data[2 * e] = static_cast<uint8_t>(half);
-            vector.data[2 * e + 1] = static_cast<uint8_t>(half >> 8);
-          } else {
-            for (int b = 0; b < 4; ++b) vector.data[4 * e + b] = static_cast<uint8_t>(pooled[e] >> (8 * b));
-          }
-        }
       }
+      shape_vector(vector, entry.dim, job.bf16_out, cause ? nullptr : &pooled);
       result.vectors.push_back(std::move(vector));
     }
   }

@@ -40,6 +40,10 @@ enum Cause : uint32_t {
   kCauseTargetFmt = 1u << 10,
   kCauseStrideShort = 1u << 11,
   kCauseWrResp = 1u << 12,
+  // exchange causes, above the error field of the block as built
+  kCauseXchgFail = 1u << 13,
+  kCauseRemotePoison = 1u << 14,
+  kCauseXchgDrop = 1u << 15,
 };
 constexpr uint32_t kCauseMask = 0x1FFF;
 
@@ -55,6 +59,8 @@ struct Range {
   RowFormat format = RowFormat::kBf16;
   uint32_t stride = 0;
   uint64_t base = 0;
+  // rows held by another member of the table's group
+  bool remote = false;
 };
 
 struct MapEntry {
@@ -81,6 +87,8 @@ struct JobDesc {
   bool bf16_grad = false;
   uint32_t lr = 0;
   uint32_t eps = 0;
+  // group-wide sequence number of a job with sharded tables
+  uint32_t seq = 0;
 };
 
 struct TableDesc {
@@ -90,6 +98,9 @@ struct TableDesc {
   uint64_t offsets = 0;
   uint64_t indices = 0;
   uint64_t weights = 0;
+  bool sharded = false;
+  uint32_t home = 0;
+  uint32_t members = 0;
 };
 
 struct BackwardTableDesc {
@@ -109,6 +120,7 @@ struct BackwardTableDesc {
 // one row of a bag after the placement lookup
 struct RowLookup {
   bool address_error = false;
+  bool remote = false;
   Tier tier = Tier::kOffChip;
   RowFormat format = RowFormat::kBf16;
   uint64_t line = 0;
@@ -126,6 +138,12 @@ struct ExpectedVector {
   uint32_t last_bytes = 0;
   std::vector<uint8_t> data;
   std::vector<uint32_t> indices;
+  // a bag of a sharded table homed here, not yet combined with the members'
+  // partials; after the group model's exchange it marks a vector that waits on
+  // a packet no member was given, so the instance stalls there
+  bool pending = false;
+  // other vectors that the exchange's timing allows in this place (group model)
+  std::vector<ExpectedVector> alternatives;
 
   uint64_t keep(uint32_t beat) const {
     const uint32_t bytes = beat + 1 == beats ? last_bytes : kLineBytes;
@@ -198,6 +216,38 @@ struct GradientRecord {
   std::vector<uint32_t> g;
 };
 
+// one row of a bag as an instance reduced it, for the pooled-result dump
+struct ReducedRow {
+  uint32_t index = 0;
+  RowFormat format = RowFormat::kBf16;
+  Tier tier = Tier::kOffChip;
+  uint32_t weight = 0x3F800000;
+  int32_t exp_offset = 0;
+  std::vector<uint8_t> bytes;
+};
+
+// a bag of a sharded table as one member reduced it: its local partial in
+// FP32, before the mean and the output rounding
+struct MemberBag {
+  uint32_t sample = 0;
+  uint32_t position = 0;
+  uint32_t table = 0;
+  uint32_t home = 0;
+  uint32_t members = 0;
+  uint32_t dim = 0;
+  // bag length n, every index counted
+  uint32_t length = 0;
+  // rows reduced on this instance
+  bool rows = false;
+  uint32_t cause = 0;
+  std::vector<uint32_t> values;
+  // a home bag's vector and error-log entry in the job's result
+  size_t vector = 0;
+  size_t log = 0;
+  // with ReferenceModel::collect_rows
+  std::vector<ReducedRow> reduced;
+};
+
 struct JobResult {
   JobDesc desc;
   uint32_t err = 0;
@@ -212,6 +262,8 @@ struct JobResult {
   std::vector<GradientRecord> gradients;
   // 64-byte host lines the job may read
   std::vector<uint64_t> read_lines;
+  // every bag of the job's sharded tables, in bag order
+  std::vector<MemberBag> member_bags;
 
   uint32_t total_beats() const;
   // bitmap padded to whole 64-byte beats, as written in memory mode
@@ -233,6 +285,11 @@ struct ModelMemories {
 uint32_t row_bytes(RowFormat format, uint32_t dim);
 uint32_t row_lines(RowFormat format, uint32_t dim);
 uint32_t output_beats(bool bf16_out, uint32_t dim);
+// beats, last-beat bytes and data of a vector as the output stage sends it;
+// without pooled values (a poisoned bag) the data stays zero
+void shape_vector(ExpectedVector& vector, uint32_t dim, bool bf16_out, const std::vector<uint32_t>* pooled);
+// a pooled sum times R[n], the mean of a bag of n > 0 indices
+void mean_scale(std::vector<uint32_t>& values, uint32_t length);
 
 // backward arithmetic: term i into partial i mod 4, then (p0 + p1) + (p2 + p3)
 std::vector<uint32_t> gradient_sum(const std::vector<std::vector<uint32_t>>& terms, uint32_t dim);
@@ -273,12 +330,25 @@ class ReferenceModel {
 
   // keep each updated bag's references and g in JobResult::gradients
   bool collect_gradients = false;
+  // keep the rows of every sharded bag in JobResult::member_bags
+  bool collect_rows = false;
+
+  // an instance of a group: sharded table descriptors and remote ranges take
+  // effect, and the table-list check reads the member mask
+  void set_instance(unsigned instance) {
+    instance_ = instance & 7;
+    exchange_ = true;
+  }
+  bool exchange() const { return exchange_; }
+  unsigned instance() const { return instance_; }
 
   // a test-construction fault (reading a tier line that was never loaded)
   mutable std::vector<std::string> faults;
 
  private:
   uint32_t tier_lines_;
+  bool exchange_ = false;
+  unsigned instance_ = 0;
   std::array<std::array<MapEntry, kTables>, 2> map_{};
   TableDecoder decode_table_ = nullptr;
   BackwardDecoder decode_backward_ = nullptr;
@@ -293,6 +363,16 @@ class ReferenceModel {
                                  const std::vector<uint32_t>& weights,
                                  const ModelMemories& memories, uint32_t& cause,
                                  JobStatistics& stats) const;
+  // a bag of a sharded table: its member bag, and the vector and log entry of a home bag
+  void share_bag(const JobDesc& job, const TableDesc& table, const MapEntry& entry,
+                 const std::vector<uint32_t>& indices, const std::vector<uint32_t>& weights,
+                 const ModelMemories& memories, bool fetch, uint32_t cause, ExpectedVector& vector,
+                 JobResult& result) const;
+  // on + off, one path's partial, or +0.0 with no rows; rows tells which
+  std::vector<uint32_t> local_partial(const TableDesc& table, const MapEntry& entry,
+                                      const std::vector<uint32_t>& indices, const std::vector<uint32_t>& weights,
+                                      const ModelMemories& memories, uint32_t& cause, JobStatistics& stats,
+                                      bool& rows, std::vector<ReducedRow>* reduced) const;
   void element_values(RowFormat format, uint32_t dim, int32_t exp_offset, const uint8_t* row,
                       std::vector<uint32_t>& values) const;
 };

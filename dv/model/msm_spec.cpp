@@ -27,6 +27,7 @@ DescriptorWords encode_job(const JobDesc& job) {
              (uint32_t{job.adagrad} << 21) | (uint32_t{job.bf16_grad} << 22);
   words[1] = job.batch & 0xFFFFFF;
   words[2] = job.tables & 0x1FF;
+  words[3] = job.seq & 0xFFFF;
   words[4] = static_cast<uint32_t>(job.table_list);
   words[5] = static_cast<uint32_t>(job.table_list >> 32) & 0xFFFF;
   words[6] = static_cast<uint32_t>(job.out_addr);
@@ -52,6 +53,7 @@ JobDesc decode_job(const DescriptorWords& words) {
   job.eps = words[11];
   job.batch = words[1] & 0xFFFFFF;
   job.tables = words[2] & 0x1FF;
+  job.seq = words[3] & 0xFFFF;
   job.table_list = address_at(words.data(), 4);
   job.out_addr = address_at(words.data(), 6);
   job.bitmap_addr = address_at(words.data(), 8);
@@ -60,7 +62,8 @@ JobDesc decode_job(const DescriptorWords& words) {
 
 void encode_table(const TableDesc& table, uint8_t* raw) {
   std::memset(raw, 0, kLineBytes);
-  put_word(raw, 0, (table.table & 0xFF) | ((table.mode_raw & 3) << 8));
+  put_word(raw, 0, (table.table & 0xFF) | ((table.mode_raw & 3) << 8) | (uint32_t{table.sharded} << 16) |
+                       ((table.home & 7) << 20) | ((table.members & 0xFF) << 24));
   put_word(raw, 2, static_cast<uint32_t>(table.offsets));
   put_word(raw, 3, static_cast<uint32_t>(table.offsets >> 32) & 0xFFFF);
   put_word(raw, 4, static_cast<uint32_t>(table.indices));
@@ -76,6 +79,9 @@ TableDesc decode_table(const uint8_t* raw) {
   table.table = words[0] & 0xFF;
   table.mode_raw = (words[0] >> 8) & 3;
   table.mode = static_cast<PoolMode>(table.mode_raw);
+  table.sharded = (words[0] >> 16) & 1;
+  table.home = (words[0] >> 20) & 7;
+  table.members = (words[0] >> 24) & 0xFF;
   table.offsets = address_at(words, 2);
   table.indices = address_at(words, 4);
   table.weights = address_at(words, 6);
@@ -130,7 +136,7 @@ std::array<uint32_t, reg::kStageWords> encode_map_word(const MapEntry& entry) {
     words[3 * r + 1] = (range.stride & 0xFFFF) | (static_cast<uint32_t>(range.base & 0xFFFF) << 16);
     words[3 * r + 2] = (static_cast<uint32_t>(range.base >> 16) & 0x3FFFFFF) |
                        (uint32_t{range.tier == Tier::kOnChip} << 26) |
-                       ((static_cast<uint32_t>(range.format) & 7) << 27);
+                       ((static_cast<uint32_t>(range.format) & 7) << 27) | (uint32_t{range.remote} << 30);
   }
   return words;
 }
@@ -147,6 +153,7 @@ MapEntry decode_map(uint32_t meta, const std::array<uint32_t, reg::kStageWords>&
     range.base = (words[3 * r + 1] >> 16) | (uint64_t{words[3 * r + 2] & 0x3FFFFFF} << 16);
     range.tier = ((words[3 * r + 2] >> 26) & 1) ? Tier::kOnChip : Tier::kOffChip;
     range.format = static_cast<RowFormat>((words[3 * r + 2] >> 27) & 7);
+    range.remote = (words[3 * r + 2] >> 30) & 1;
   }
   return entry;
 }
