@@ -33,7 +33,7 @@ DV_RTL_FILES := -f rtl/msm_top.f -f rtl/macros/macros.f
 
 DV_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -ffp-contract=off
 DV_MODEL_SRC := $(addprefix $(DV_DIR)/model/,msm_fp.cpp msm_memory.cpp msm_model.cpp msm_backward.cpp \
-	msm_regs_model.cpp msm_sched_model.cpp msm_spec.cpp)
+	msm_regs_model.cpp msm_sched_model.cpp msm_spec.cpp msm_group.cpp)
 DV_TB_SRC := $(addprefix $(DV_DIR)/tb/,tb_main.cpp tb_env.cpp tb_workload.cpp tb_scenario.cpp tb_backdoor.cpp \
 	tb_tests.cpp tb_tests_jobs.cpp tb_tests_ecc.cpp tb_tests_cover.cpp tb_tests_review.cpp tb_tests_access.cpp \
 	tb_tests_sched.cpp tb_tests_handshake.cpp)
@@ -48,12 +48,26 @@ DV_VERILATOR_FLAGS := --cc --exe --build --assert -Wno-fatal --x-assign unique -
 .PHONY: dv-model-test dv-build dv-test dv-perf dv-clean dv-trace-build dv-build-reduced dv-test-reduced \
 	dv-pool-check dv-grad-check soak
 
-$(DV_BUILD)/model_test: $(DV_MODEL_SRC) $(DV_DIR)/model/msm_model_test.cpp $(DV_HEADERS) sw/msm_regs.h
-	@mkdir -p $(DV_BUILD)
-	$(CXX) $(DV_CXXFLAGS) -I$(DV_DIR)/model -Isw $(DV_MODEL_SRC) $(DV_DIR)/model/msm_model_test.cpp -o $@
+# the model's objects are shared by its two self-tests
+DV_MODEL_OBJ := $(patsubst $(DV_DIR)/model/%.cpp,$(DV_BUILD)/model_obj/%.o,$(DV_MODEL_SRC))
 
-dv-model-test: $(DV_BUILD)/model_test
+$(DV_BUILD)/model_obj/%.o: $(DV_DIR)/model/%.cpp $(DV_HEADERS) sw/msm_regs.h
+	@mkdir -p $(dir $@)
+	$(CXX) $(DV_CXXFLAGS) -I$(DV_DIR)/model -I$(DV_DIR)/tb -Isw -c $< -o $@
+
+$(DV_BUILD)/model_test: $(DV_MODEL_OBJ) $(DV_BUILD)/model_obj/msm_model_test.o
+	$(CXX) $(DV_CXXFLAGS) $^ -o $@
+
+$(DV_BUILD)/group_model_test: $(DV_MODEL_OBJ) $(DV_BUILD)/model_obj/msm_group_test.o
+	$(CXX) $(DV_CXXFLAGS) $^ -o $@
+
+# the group model's self-test also dumps its clean home vectors of sharded
+# tables, which are then checked against float64 sums
+dv-model-test: $(DV_BUILD)/model_test $(DV_BUILD)/group_model_test
 	$(DV_BUILD)/model_test
+	@rm -f $(DV_BUILD)/group_pool.dump
+	$(DV_BUILD)/group_model_test $(DV_BUILD)/group_pool.dump
+	$(PYTHON) $(DV_DIR)/py/pool_check.py $(DV_BUILD)/group_pool.dump
 
 $(DV_BUILD)/obj/tb: $(DV_MODEL_SRC) $(DV_TB_SRC) $(DV_HEADERS) $(filter %.sv %.v,$(shell cat rtl/msm_top.f rtl/macros/macros.f 2>/dev/null))
 	@mkdir -p $(DV_BUILD)
