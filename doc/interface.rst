@@ -19,6 +19,10 @@ bags that referenced each row, applies SGD or row-wise Adagrad to the row and
 writes it back to its tier, off-chip through write channels of the two table
 ports (see Backward jobs).
 
+The instances of a die can share a table too large for one of them. Each
+reduces the rows it holds, and the table's home instance adds the partials
+that the others send over the chip network (see Exchange between instances).
+
 This document specifies everything visible at the ports and registers. The
 register and descriptor offsets are also given by the register description
 and the generated C header of the software directory.
@@ -51,6 +55,30 @@ were queued but not yet taken are discarded by the reset.
 An access presented on any port in the first cycle after reset ends is
 accepted and completes normally. It may see wait states, but no transfer is
 lost or refused because of the reset.
+
+The exchange ports face the chip network, which is not reset with the block
+and keeps serving the other instances. While ``i_rst_n`` is low,
+``m_axis_xchg_tvalid`` and ``s_axis_xchg_tready`` are low, and the network
+holds the packets addressed to the instance. From the first cycle after reset
+the receive port accepts every beat, and discards what a source sends until
+that source's sync arrives (see Exchange between instances, Sync).
+
+To reset one instance of a group alone, software sets ``CTRL.stop``, waits
+until ``STATUS.halted`` reads 1 and asserts the reset. ``STATUS.idle`` then
+also means that no packet is partly sent on ``m_axis_xchg``. When the
+instance is enabled again, its sync makes each peer fail it for the peer's
+current job (see Exchange between instances, Sync). A member whose packets
+to the instance wait for credit continues once it has answered the
+instance's sync.
+
+The reset of an instance, alone or with its group, may be asserted only while
+the instance and each instance of its ``XCHG_PEERS`` have ``XCHG_CTRL.enable``
+at 1 and show each other in ``XCHG_STATUS.synced``, or while the instance has
+not set ``XCHG_CTRL.enable`` since its last reset. No sync to or from the
+instance is then in the network across the reset. A sync that crosses a reset
+would be taken for a new one, so credit returns sent before the reset would
+pass and overfill a partition later, and two instances could answer each
+other's syncs without end.
 
 Ports
 =====
@@ -89,6 +117,18 @@ Ports
      - level output
      - 1
      - interrupt, high while an enabled interrupt status bit is set
+   * - ``i_instance_id``
+     - static input
+     - 3
+     - this instance's number on the die, constant while ``i_rst_n`` is high
+   * - ``m_axis_xchg_``
+     - AXI4-Stream manager
+     - 512-bit data, 3-bit ``tdest`` and ``tid``, ``tlast``, 1-bit ``tuser``
+     - packets to the other instances (see Exchange between instances)
+   * - ``s_axis_xchg_``
+     - AXI4-Stream subordinate
+     - 512-bit data, 3-bit ``tdest`` and ``tid``, ``tlast``, 1-bit ``tuser``
+     - packets from the other instances
 
 .. list-table:: Signals present on each interface
    :header-rows: 1
@@ -120,10 +160,14 @@ Ports
        ``rdata``, ``rresp``, ``rlast``, ``rvalid``, ``rready``
    * - ``m_axis_out_``
      - ``tdata``, ``tkeep``, ``tlast``, ``tuser``, ``tvalid``, ``tready``
+   * - ``m_axis_xchg_``, ``s_axis_xchg_``
+     - ``tdata``, ``tdest``, ``tid``, ``tlast``, ``tuser``, ``tvalid``,
+       ``tready``
 
 Signals not listed (lock, cache, protection, QoS, region, user on the AXI4
-ports, ``tstrb``, ``tid`` and ``tdest`` on the stream) are absent. A peer that
-has them ties them to their defaults.
+ports, ``tstrb`` on the streams, ``tkeep`` on the exchange streams, ``tid``
+and ``tdest`` on the output stream) are absent. A peer that has them ties
+them to their defaults.
 
 Every port follows the AXI handshake rules: a valid never waits on the
 matching ready, and the payload is held stable while valid is high and ready
@@ -192,9 +236,11 @@ are read while the indices and weights of earlier jobs are still being read.
 Stream rules
 ------------
 
-``tdata`` bytes whose ``tkeep`` bit is low are zero. ``tuser`` is constant over
-a packet. Backpressure on ``tready`` stalls the output and, once internal
-queues fill, job processing, but it never changes any result.
+On the output stream, ``tdata`` bytes whose ``tkeep`` bit is low are zero,
+and ``tuser`` is constant over a packet. Backpressure on ``tready`` stalls
+the output and, once internal queues fill, job processing, but it never
+changes any result. The exchange streams follow their own rules (see
+Exchange between instances).
 
 Jobs
 ====
@@ -275,6 +321,11 @@ ignores them.
      - 72:64
      - 2, 8:0
      - ``T``, number of tables in the table list (valid 1 to 256)
+   * - ``seq``
+     - 111:96
+     - 3, 15:0
+     - job sequence number of a forward job with sharded tables (see
+       Exchange between instances), ignored otherwise
    * - ``tlist_addr``
      - 175:128
      - 4 and 5, 47:0
@@ -316,6 +367,19 @@ in a list.
      - 9:8
      - 0, 9:8
      - pooling mode: 0 sum, 1 mean, 2 weighted sum, 3 reserved
+   * - ``sharded``
+     - 16
+     - 0, 16
+     - 1 when the table is sharded across a group of instances (see
+       Exchange between instances)
+   * - ``home``
+     - 22:20
+     - 0, 22:20
+     - home instance of a sharded table
+   * - ``members``
+     - 31:24
+     - 0, 31:24
+     - member mask of a sharded table, bit ``i`` for instance ``i``
    * - ``offsets_addr``
      - 111:64
      - 2 and 3, 47:0
@@ -355,10 +419,13 @@ Job rules
 A job with ``T`` between 1 and 256 and ``B`` of at least 1 proceeds as
 follows. The engine reads the whole table list and checks it before the job's
 first bag. The check fails when a table-list read returns an error response,
-when a descriptor has pooling mode 3, or when a descriptor names a table
-whose ``D`` is 0 in the job's map copy. A job that passes emits exactly
-``B * T`` vectors, one per bag, including zero-length and poisoned bags, in
-sample order and, within a sample, in table-list order.
+when a descriptor has pooling mode 3, when a descriptor names a table
+whose ``D`` is 0 in the job's map copy, or when a sharded descriptor has a
+member mask that lacks its home or this instance. A job that passes emits
+exactly ``B`` vectors for each table-list position whose table is not
+sharded or has this instance as its home, ``B * T`` when no table is
+sharded. There is one vector per such bag, including zero-length and
+poisoned bags, in sample order and, within a sample, in table-list order.
 
 A job that is aborted emits no vectors and performs no writes. It completes
 in its ring order with a nonzero error status and writes one error-log entry.
@@ -378,11 +445,13 @@ The first row of the following table that matches a job decides its outcome.
        table list, no writes
    * - any beat of the table-list read has a response other than OKAY
      - aborted with ``tlist_resp`` only
-   * - a descriptor has pooling mode 3, or names a table with ``D`` = 0 in
-       the job's copy
+   * - a descriptor has pooling mode 3, names a table with ``D`` = 0 in
+       the job's copy, or is sharded with a member mask that lacks its home
+       or this instance
      - aborted with ``table_bad``
    * - otherwise
-     - ``B * T`` vectors; status 0 unless an output write fails
+     - ``B`` vectors for each position not sharded or homed here (``B * T``
+       without sharded tables); status 0 unless an output write fails
 
 Placement map
 =============
@@ -423,6 +492,9 @@ row follow from the ring contents alone.
    * - ``fmt[r]``
      - 3 bits
      - row format: 0 FP32, 1 BF16, 2 FP16, 3 INT8, 4 E4M3, 5 E5M2
+   * - ``remote[r]``
+     - 1 bit
+     - 1 when another instance holds the range's rows (see Remote ranges)
 
 Ranges are consecutive. Range ``r`` covers rows ``first_row[r]`` to
 ``last_row[r]``, where ``first_row[0] = 0`` and
@@ -493,15 +565,36 @@ Range ``r`` occupies bits ``96r + 95`` to ``96r`` of the map word, and
      - 93:91
      - ``3r+2``, 29:27
      -
+   * - ``remote``
+     - 94
+     - ``3r+2``, 30
+     -
    * - reserved
-     - 95:94
-     - ``3r+2``, 31:30
+     - 95
+     - ``3r+2``, 31
      - written as zero
 
 A ``MAP_CMD`` commit is refused with SLVERR, changing nothing, when
 ``MAP_META`` holds ``D`` above 256 or ``count`` above 16, or when a valid
 range (``r`` below ``count``) of the staged word has ``fmt`` 6 or 7. The
-format of a range at or above ``count`` is not checked.
+format of a range at or above ``count`` is not checked. The check applies to
+remote ranges too.
+
+Remote ranges
+-------------
+
+A range with ``remote`` = 1 covers rows of a sharded table that another
+instance of its group holds. Each member maps the whole table in the copy its
+jobs name, its own rows in local ranges and the rest in remote ranges, so
+every member classifies every index of a bag. A remote row is neither read
+nor counted on either tier. Its range's ``tier``, ``stride``, ``base`` and
+``fmt`` are not used, and no address check is made for it. The bag length
+``n`` counts every index, remote ones included.
+
+In a forward job a remote row is only valid in a table that the job's
+descriptor marks as sharded. Elsewhere it is an address error (``row_addr``)
+and poisons its bag, and a backward job skips a target row in a remote range
+with ``row_addr``.
 
 Row formats
 ===========
@@ -619,6 +712,17 @@ Bag result
   ``R[n]``, the FP32 value nearest ``1/n`` (ties to even) for bag length
   ``n``, and rounds. A zero-length bag gives +0.0 in every mode.
 
+Sharded bag result
+  On a member of a sharded table the bag sum as above, without mean and
+  rounding, is the member's partial, which it sends to the home. On the home
+  the operands of a bag are its own bag sum, taken first when the home had
+  rows in the bag, and then the partial of every other member that had rows,
+  in ascending instance number. The bag sum is
+  ``((local + c_a) + c_b) + ...``, each add rounded and element by element.
+  A single operand is taken as it is, and a bag with no rows on any member
+  gives +0.0. The mean multiplies this sum by ``R[n]`` for the whole bag
+  length ``n``.
+
 Output rounding
   FP32 output is the bag result. BF16 output rounds it to nearest even, and a
   NaN becomes ``0x7FC0``.
@@ -627,7 +731,8 @@ Output
 ======
 
 Vectors leave in job order, within a job in sample order, and within a sample
-in table-list order. A vector has the ``D`` elements of its table. Element
+in table-list order. The positions of sharded tables whose home is another
+instance emit no vector. A vector has the ``D`` elements of its table. Element
 ``e`` of an FP32 vector is at byte ``4e`` and of a BF16 vector at byte
 ``2e``.
 
@@ -671,7 +776,8 @@ Memory mode
 Beat ``k`` of the job's vector stream is written to ``out_addr + 64k``, so the
 vectors lie back to back from the output address, each padded to a whole
 number of 64-byte beats. Padding bytes are written as zero. The poison
-bitmap of ``ceil(B * T / 512)`` beats goes to ``bitmap_addr``. Bitmap beat
+bitmap of ``ceil(V / 512)`` beats goes to ``bitmap_addr``, where ``V`` is
+the job's vector count (``B * T`` without sharded tables). Bitmap beat
 ``k`` covers vectors ``512k`` to ``512k + 511`` and is written after the last
 of them, or after the job's last vector, so the bitmap writes are interleaved
 with the vector writes of a long job. Bit ``v`` of the bitmap (byte ``v / 8``, bit ``v mod 8``) is
@@ -685,7 +791,10 @@ Completion
 
 Jobs complete in ring order. A stream-mode job completes when the last beat
 of its last vector is accepted. A memory-mode job completes when the write
-responses of all its vector and bitmap writes have returned. An aborted job
+responses of all its vector and bitmap writes have returned. A job with
+sharded tables also waits until the last beat of every packet it sends has
+been accepted on ``m_axis_xchg``, and a job that emits no vector here
+completes then. An aborted job
 or a job with ``B`` = 0 completes once every earlier job has completed. A
 backward job completes as Backward jobs, Order and completion states.
 
@@ -905,7 +1014,7 @@ Conversion
   rounded to nearest even. An FP16 result beyond the format's range becomes
   an infinity of the same sign, and a NaN becomes ``0x7FC0`` in BF16 and
   ``0x7E00`` in FP16. ``a'`` is written as FP32. INT8, E4M3 and E5M2 rows are
-not trained.
+  not trained.
 
 Writes
 ------
@@ -984,8 +1093,9 @@ that applies.
        previous entry of the array, whatever its own outcome, and came
        without an error response
    * - ``row_addr``
-     - ``rows[u]`` is outside the table's ranges, an off-chip target row
-       crosses a 4 KB page, or an on-chip target row runs past the tier
+     - ``rows[u]`` is outside the table's ranges or in a remote range, an
+       off-chip target row crosses a 4 KB page, or an on-chip target row
+       runs past the tier
    * - ``target_fmt``
      - the target row's range has a format that cannot be trained (INT8,
        E4M3 or E5M2)
@@ -1026,6 +1136,348 @@ valid response to its writes; it is taken as OKAY.
 Entries of rows skipped after their bag was made appear in unique-row order.
 The order between them and the entries of rows skipped by the row checks, and
 of write errors, is free.
+
+Exchange between instances
+==========================
+
+The die carries eight instances of the block, each with its own memory
+channels and its own shard of the tables. A table too large for one shard is
+split by row ranges across several instances, its group. Every member of the
+group runs the same forward job and reduces the rows that it holds, and each
+member other than the table's home sends its partial of every bag of the
+table to the home. The home adds the partials, applies the mean and the
+output format and emits the vector. Only forward jobs exchange partials. A
+backward job on each member trains the rows that the member holds.
+
+The ports, registers and descriptor fields of this section are specified
+ahead of the block. The exchange unit exists and is tested alone, but
+``msm_top`` does not yet have these ports, and ``ID`` still reads the FP8
+release's value 0x4D534D03.
+
+Sharded tables
+--------------
+
+A forward table descriptor with ``sharded`` = 1 names the table's ``home``
+and its ``members``, the home included. The table-list check fails with
+``table_bad`` when the member mask lacks the home or this instance. Host
+software gives every member the same job: the same ``B``, ``seq`` and table
+list, and the same CSR arrays for the sharded tables. Each member maps the
+whole table with the same ``D`` (see Remote ranges). The formats of the
+members' ranges may differ, since partials travel as FP32.
+
+On an instance that is a member but not the home, a bag of the table is a
+member bag. It takes a bag slot and is reduced like any other bag, but its
+bag sum goes to the home as a partial and it emits no vector. On the home,
+each bag of the table waits for one packet from every other member and is
+then completed as described under Arithmetic, Sharded bag result. A job
+therefore emits no vector for a table homed elsewhere (see Job rules), and
+the same table at two positions counts as two tables.
+
+A job with sharded tables carries a 16-bit sequence number ``seq``. Host
+software draws the numbers from one counter for every instance that exchanges
+partials with another, one higher for each job with sharded tables, and each
+instance runs its jobs with sharded tables in increasing ``seq`` order. An
+instance skips the numbers of jobs it has no part in. Numbers compare by
+serial arithmetic: ``a`` is older than ``b`` when ``(b - a) mod 2^16`` lies in
+1 to 32,767, so the jobs in progress on the die must lie within 32,767
+numbers of one another. Numbers kept per group are not enough when groups
+overlap, because an instance in two groups sends its markers to every peer,
+and a home of one group would take the other group's numbers for a newer job
+and fail the instance.
+
+Exchange ports
+--------------
+
+.. list-table:: Exchange stream signals
+   :header-rows: 1
+   :widths: 26 8 8 58
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``m_axis_xchg_tdata``
+     - out
+     - 512
+     - header or data line
+   * - ``m_axis_xchg_tdest``
+     - out
+     - 3
+     - destination instance, equal to the header's ``dest``
+   * - ``m_axis_xchg_tid``
+     - out
+     - 3
+     - source instance, always ``i_instance_id``
+   * - ``m_axis_xchg_tlast``
+     - out
+     - 1
+     - last beat of a packet, the header when it has no data lines
+   * - ``m_axis_xchg_tuser``
+     - out
+     - 1
+     - 1 on a header beat, 0 on a data beat
+   * - ``m_axis_xchg_tvalid``, ``m_axis_xchg_tready``
+     - out, in
+     - 1
+     - handshake
+   * - ``s_axis_xchg_*``
+     - in
+     - as above
+     - receive side, with ``s_axis_xchg_tready`` an output
+
+A packet is a header beat followed by its data beats. The send port offers
+the beats of a packet in order and may lower ``tvalid`` between them, but
+never interleaves the beats of two packets. The chip network delivers the
+beats of one source to one destination in order, and may interleave the
+beats of different sources at a receiver.
+
+The receive port holds ``tready`` high in every cycle outside reset, because
+every data packet has room reserved before it is sent (see Credits). It takes
+the source of every beat from ``tid`` and ignores ``tdest``. It frames a
+partial by the ``lines`` field of its header and does not check ``tlast``. A
+header of any other kind is one beat, whatever its ``lines`` field holds.
+
+Packets
+-------
+
+.. list-table:: Packet kinds
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Kind
+     - Packet
+     - Use
+   * - 0
+     - partial
+     - a member bag's partial, or its empty or poisoned notice, sent to the
+       home
+   * - 1
+     - credit return
+     - receive-buffer lines freed at the receiver, returned to the sender
+   * - 2
+     - job marker
+     - the sender has started the job ``seq``
+   * - 3
+     - sync
+     - the sender has been reset, or answers a sync (see Sync)
+
+.. list-table:: Header beat
+   :header-rows: 1
+   :widths: 12 10 78
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``kind``
+     - 1:0
+     - packet kind
+   * - ``src``
+     - 4:2
+     - sending instance
+   * - ``dest``
+     - 7:5
+     - destination instance
+   * - ``seq``
+     - 23:8
+     - job sequence number (partial, marker)
+   * - ``sample``
+     - 47:24
+     - sample of the bag (partial)
+   * - ``tpos``
+     - 55:48
+     - table-list position of the bag (partial)
+   * - ``empty``
+     - 56
+     - the member had no rows in the bag (partial)
+   * - ``poison``
+     - 57
+     - the member's bag is poisoned (partial)
+   * - ``lines``
+     - 62:58
+     - data beats that follow, 0 to 16 (partial)
+   * - ``credit``
+     - 71:64
+     - lines returned, 1 to 128 (credit return)
+
+Fields that a kind does not use, and bits 63 and 511 to 72, are zero when
+sent and ignored when received. The receiver relies on ``tid`` and not on
+``src`` or ``dest``.
+
+A partial of a bag of a table with row length ``D`` has ``ceil(D / 16)`` data
+lines, each 16 FP32 values with element ``16l + k`` at bits ``32k + 31`` to
+``32k`` of line ``l``. Elements at and above ``D`` in the last line carry no
+meaning, and the home ignores them. A poisoned bag is sent with ``poison`` =
+1, ``empty`` = 0 and no data lines. A bag in which the member had no rows, and
+which is not poisoned, is sent with ``empty`` = 1 and no data lines. A header
+with both flags set is taken as poisoned.
+
+Members
+-------
+
+A member sends exactly one partial to the home for each of its member bags,
+the bag sum in FP32 with no mean and no rounding, as soon as the bag is
+complete. Member bags leave in bag order, and they pass home bags that still
+wait for their remote partials. A bag slot of a member bag is freed in bag
+order, after the partial has been handed on.
+
+When an instance reaches the first bag of a job with sharded tables, it sends
+a job marker with the job's ``seq`` to every instance of ``XCHG_PEERS`` to
+which it has sent its sync. Markers and partials leave in one stream in bag
+order, so the marker of a job leaves after every partial of the jobs before
+it and before every partial of the job. A partial that waits for credit holds
+back the markers and partials behind it. A partial to an instance to which
+no sync has been sent yet waits until the sync has been sent.
+
+A job completes on a member when its vectors are out and the last beat of
+every packet it sends has been accepted, in ring order as every job does.
+
+Home
+----
+
+The home combines its bags of a sharded table in bag order. For each bag it
+takes one packet from each other member, in ascending instance number, from
+the head of that member's partition of the receive buffer. A packet is at the
+head only once its last beat has arrived, and a partition whose only packet
+is still arriving counts as empty. A home bag that is poisoned on the home
+still takes its packets.
+
+For each member ``s`` the home keeps ``started[s]``, the ``seq`` of the
+newest marker from ``s``, which is not valid after reset or a sync from
+``s``. The home's current job is the ``seq`` of its latest bag to start a
+combine. The first row of the following table that matches decides what a
+combine of job ``q`` does with member ``s``.
+
+.. list-table:: Head of a member's partition at a combine
+   :header-rows: 1
+   :widths: 46 54
+
+   * - Case
+     - Outcome
+   * - ``s`` has failed for job ``q``
+     - nothing taken, bag poisoned
+   * - head packet of a job older than ``q``
+     - packet dropped, its lines returned; the head is examined again
+   * - head packet of job ``q`` for this bag: a partial with the bag's
+       ``sample`` and ``tpos`` and, unless it is empty or poisoned, the
+       bag's line count
+     - packet used and its lines returned once read; a poisoned partial
+       poisons the bag
+   * - head packet of job ``q`` for another bag
+     - packet dropped, its lines returned; ``s`` fails for job ``q``
+       (mismatch)
+   * - head packet of a newer job, or partition empty while ``started[s]``
+       is newer than ``q``
+     - ``s`` fails for job ``q`` (newer)
+   * - partition empty and ``started[s]`` equal to ``q``
+     - wait; after ``XCHG_TIMEOUT`` cycles of this wait ``s`` fails for job
+       ``q`` (timeout)
+   * - partition empty and ``started[s]`` older than ``q`` or not valid
+     - wait, with no limit
+
+A marker of job ``q + 1`` leaves a member after its partials of job ``q``,
+so an empty partition behind a newer marker holds nothing more of job ``q``.
+The wait before a member's marker has no limit, because a member can be busy
+with a long backward job or a job without sharded tables. The timeout count
+starts at zero for each bag and member and counts the cycles in which the
+combine waits on ``s`` with ``started[s]`` equal to ``q``. The member fails
+once the count is at least a nonzero ``XCHG_TIMEOUT``.
+
+Failure
+  A member that fails for job ``q`` stays failed for the rest of the job.
+  The bag being combined and every later bag of job ``q`` that needs it take
+  nothing from it and are poisoned with ``remote_poison``. Its packets of
+  job ``q`` are dropped at the head of its partition, as soon as the buffer's
+  read side is free, and on arrival for those that arrive later. Their lines
+  are returned, and each counts in ``XCHG_DROPS`` without a log entry. A
+  failure is logged once per member and job. A combine of another job finds
+  the member healthy.
+
+Background drain
+  While no combine reads the buffer, the home drops any head packet of a job
+  older than its current job, or of the job for which its member has failed,
+  returns its lines and counts it in ``XCHG_DROPS``.
+
+Credits
+-------
+
+The receive buffer holds 1,024 lines in eight partitions of 128, partition
+``s`` for the packets from instance ``s``. Every beat of a partial, its
+header included, takes one line. Credit returns, markers and syncs take no
+line and no credit, and are absorbed on arrival.
+
+A sender holds 128 lines of credit toward each destination after reset, and
+again each time it sends a sync to it. It starts a partial only when its
+credit toward the home covers the whole packet, ``1 + lines``, and spends
+that credit when it starts it. A home frees a packet's lines when it has read
+the packet or dropped it, and adds them to the count owed to its source.
+Whenever the count owed to a source is nonzero, the receiver sends it the
+whole count in one credit return at the next packet boundary, once it has
+sent its own sync to that source. The sender adds it to its credit. A credit
+return never raises the credit above 128 while the reset rule of Clock and
+reset is kept.
+
+At a packet boundary the send port takes syncs first, then a marker at the
+head of the member stream, then credit returns, and then a partial at the
+head of the member stream. The order between destinations of one kind is
+free.
+
+A partial whose header arrives while its source's partition has fewer than
+``1 + lines`` free lines is dropped whole without being written (overflow).
+Its lines are not returned, because only a fault or a stale credit can cause
+it, and it is logged with ``xchg_drop``. A partial of a job for which its
+source has failed, and that fits, is dropped on arrival and its lines are
+returned.
+
+A header from a source whose partial is still expecting data beats cuts that
+partial short (cut). The unfinished packet is dropped, its written lines are
+freed without a credit return, since the reset that cut it restores the
+sender's credit, and it is logged with ``xchg_drop``. The new header is then
+taken as usual. A data beat from a source with no partial open is discarded.
+
+Sync
+----
+
+After reset the unit waits for every source. Every beat from a source in the
+wait is discarded, without a count or log entry, until a sync from that
+source arrives, which ends the wait and needs no answer. The unit sends no
+partial, marker or credit return to an instance before it has sent its own
+sync to it.
+
+Software enables the exchange once after each reset by writing 1 to
+``XCHG_CTRL.enable``, and the unit then sends a sync to every instance of
+``XCHG_PEERS``. A sync that arrives from a source outside the wait means that
+the source has been reset. The unit then clears the source's partition,
+discarding every packet buffered or partly received from it, and zeroes the
+lines owed to it. It fails the source for the current job, logs the sync and
+answers with a sync of its own. A partition cleared this way returns no
+lines, and its packets do not count in ``XCHG_DROPS``. Answers are sent only
+while the exchange is enabled, and at most one sync is pending toward each
+instance, so an answer owed when the exchange is enabled goes out as that
+instance's sync.
+
+Host software sets ``XCHG_PEERS`` on every member of a group to include every
+instance that shares a sharded table with it, before it enables the
+exchange. It enables the exchange on every instance and waits until each
+shows every instance of its ``XCHG_PEERS`` in ``XCHG_STATUS.synced`` before it
+queues a job with sharded tables. A marker sent before then reaches only the
+instances that have had the sender's sync, and the other homes wait on the
+sender for that job with no limit. An instance left out of another's
+``XCHG_PEERS`` gets no sync from it. A member's partials to a home missing
+from its mask then wait for good, and a home returns no credit to a member
+missing from its mask, whose partials stop once its 128 lines are spent.
+
+A packet, credit return or marker that the network still holds from before a
+reset is discarded by a receiver in its wait, or arrives before the sync that
+resets its effect, so it never reaches a later job. This holds for a reset of
+the whole group and for one instance reset alone (see Clock and reset).
+
+A job with sharded tables that one member aborts at its table-list check
+sends no marker and no partial from that member. The homes' bags of the job
+wait on that member until it starts a later job with sharded tables, whose
+marker fails it for the job (newer). A job that the home aborts leaves the
+members' packets of that job in the partitions until the home starts a bag of
+a later job, which drops them, and members that run out of credit meanwhile
+wait.
 
 On-chip tier load port
 ======================
@@ -1293,6 +1745,31 @@ Address bits 1:0 are ignored. The port answers OKAY except where stated.
      - RO
      - 0
      - backward-job rows and table-port writes
+   * - 0x04A0
+     - ``XCHG_CTRL``
+     - RW
+     - 0
+     - exchange enable
+   * - 0x04A4
+     - ``XCHG_PEERS``
+     - RW
+     - see text
+     - instances that get syncs and markers
+   * - 0x04A8
+     - ``XCHG_TIMEOUT``
+     - RW
+     - 0x00100000
+     - limit of a home bag's wait on a started member, in cycles
+   * - 0x04AC
+     - ``XCHG_STATUS``
+     - RO
+     - see text
+     - instance number, home wait and synced sources
+   * - 0x04C0 to 0x04E4
+     - counters
+     - RO
+     - 0
+     - exchange packets, waits, failures and drops
    * - 0x1000 + 64e + 4w
      - ``RING[e][w]``
      - RW
@@ -1373,7 +1850,9 @@ STATUS
      - 1
      - every job taken has completed, no transaction is outstanding on the
        host, table or load ports (table-port writes included), no stream
-       beat is pending and the landing buffer has freed every line
+       beat is pending, the landing buffer has freed every line, and the
+       exchange unit holds no member item and no packet partly or wholly
+       waiting to be sent
    * - ``halted``
      - 1
      - 0
@@ -1480,6 +1959,70 @@ only to a read issued while the write is in progress. ``table``, ``copy`` and
 ``write`` read back the last command started, so a refused commit leaves them
 unchanged.
 
+XCHG_CTRL, XCHG_PEERS and XCHG_TIMEOUT
+--------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 16 50
+
+   * - Field
+     - Bits
+     - Reset
+     - Meaning
+   * - ``XCHG_CTRL.enable``
+     - 0
+     - 0
+     - 1 enables the exchange (see Exchange between instances, Sync)
+   * - ``XCHG_PEERS.peers``
+     - 7:0
+     - all but this instance
+     - bit ``i`` for instance ``i``
+   * - ``XCHG_TIMEOUT.cycles``
+     - 31:0
+     - 0x00100000
+     - limit of a home bag's wait on a member that has started the job, 0
+       for no limit
+
+A write of 1 to ``XCHG_CTRL.enable`` while it is 0 enables the exchange and
+queues a sync to every instance of ``XCHG_PEERS``. A write of 0 while it is
+1 is refused with SLVERR, so the exchange stays enabled until reset. Other
+writes change nothing.
+
+``XCHG_PEERS`` resets to 0xFF with the bit of ``i_instance_id`` clear, and
+the bit of this instance is ignored. The mask is read when the exchange is
+enabled and at every job marker, so a later write changes only the
+instances that later markers go to.
+
+``XCHG_TIMEOUT`` is compared with the running count in every cycle, so a
+write that lowers it below a count fails that member at once.
+
+XCHG_STATUS
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``instance``
+     - 2:0
+     - ``i_instance_id``
+   * - ``waiting``
+     - 3
+     - 1 while a combine waits on a member's packet
+   * - ``source``
+     - 6:4
+     - the member waited on, valid while ``waiting`` is 1
+   * - ``synced``
+     - 15:8
+     - bit ``s`` is 1 once a sync from instance ``s`` has arrived since
+       reset, 0 while ``s`` is in the wait
+
+Every field but ``instance`` reads 0 after reset.
+
 JOB_STATUS
 ----------
 
@@ -1499,7 +2042,8 @@ JOB_STATUS
 
 The job error causes are ``tlist_resp`` and ``table_bad`` for an aborted job,
 ``out_resp`` for a failed output write and ``wr_resp`` for a failed row or
-state write of a backward job. Skipped rows of a backward job do not set
+state write of a backward job. The exchange causes (bits 13 to 15) never
+appear in ``JOB_STATUS``. Skipped rows of a backward job do not set
 bits in ``JOB_STATUS``. Poisoned bags do not set bits in
 ``JOB_STATUS``. They are reported by ``tuser``, the bitmap and the error log.
 
@@ -1548,11 +2092,46 @@ show the oldest entry and read 0 when the log is empty. A write to
      - sample, or the unique row's position ``u`` for a row of a backward
        job (0 where the entry concerns neither)
    * - ``ERRLOG_HEAD1``
-     - 12:0
+     - 15:0
      - causes (bit layout as in the Errors table)
    * - ``ERRLOG_HEAD1``
      - 31:16
      - job tag
+
+The exchange unit writes entries of its own, with ``xchg_fail`` or
+``xchg_drop`` as their only cause, and no other entry carries either cause.
+Such an entry names the member and the reason instead of a table, and the
+job's ``seq`` instead of its tag.
+
+.. list-table:: Exchange entry
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Word
+     - Bits
+     - Field
+   * - ``ERRLOG_HEAD0``
+     - 2:0
+     - member instance (the packet's source for a drop)
+   * - ``ERRLOG_HEAD0``
+     - 5:3
+     - reason: 0 timeout, 1 mismatch, 2 newer, 3 sync (``xchg_fail``); 4
+       overflow, 5 cut (``xchg_drop``)
+   * - ``ERRLOG_HEAD0``
+     - 31:8
+     - sample of the home bag for a timeout, mismatch or newer; of the
+       dropped packet's header for an overflow or cut; 0 for a sync
+   * - ``ERRLOG_HEAD1``
+     - 15:0
+     - causes, bit 13 or bit 15 alone
+   * - ``ERRLOG_HEAD1``
+     - 31:16
+     - ``seq`` of the home bag's job; of the dropped packet's header; of the
+       current job for a sync (0 before the home's first combine)
+
+A failure (timeout, mismatch or newer) writes one entry per member and job.
+Every sync that arrives outside the wait writes one entry, also when it
+fails no job. Each overflow and cut writes one entry.
 
 An entry that arrives while the log holds 32 entries is dropped and counts in
 ``ERRLOG_OVERFLOW`` (32 bits, wrapping). A pop in the same cycle does not
@@ -1599,7 +2178,7 @@ Every counter is 32 bits, read-only, reset to 0 and wrapping.
      - rows dispatched to the off-chip path
    * - 0x0460
      - ``BAGS``
-     - vectors released, poisoned ones included
+     - vectors released, poisoned ones included, and member bags released
    * - 0x0464
      - ``MERGES``
      - off-chip rows that joined a read in flight instead of issuing one
@@ -1633,13 +2212,49 @@ Every counter is 32 bits, read-only, reset to 0 and wrapping.
    * - 0x0494
      - ``TBL1_WRITES``
      - write bursts accepted on table port 1
+   * - 0x04C0
+     - ``XCHG_PKT_SENT``
+     - packets sent on ``m_axis_xchg``, every kind
+   * - 0x04C4
+     - ``XCHG_LINES_SENT``
+     - beats sent on ``m_axis_xchg``, headers included
+   * - 0x04C8
+     - ``XCHG_PKT_RECV``
+     - headers received from sources not in the wait, and syncs that end
+       a wait
+   * - 0x04CC
+     - ``XCHG_LINES_RECV``
+     - beats received from sources not in the wait, and syncs that end a
+       wait
+   * - 0x04D0
+     - ``XCHG_HOME_WAIT``
+     - cycles in which a combine waits on a member's packet
+   * - 0x04D4
+     - ``XCHG_CREDIT_WAIT``
+     - cycles in which the partial at the head of the member stream waits
+       for credit
+   * - 0x04D8
+     - ``XCHG_TIMEOUTS``
+     - failures by timeout
+   * - 0x04DC
+     - ``XCHG_FAILURES``
+     - failures of a member for a job, every reason, once per member and
+       job
+   * - 0x04E0
+     - ``XCHG_SYNCS``
+     - syncs that arrived outside the wait
+   * - 0x04E4
+     - ``XCHG_DROPS``
+     - partials dropped: of an older job, of a failed job, mismatched,
+       overflowing or cut
 
-Row counts exclude rows with an address error. They include the target
-rows, state lines and gradient rows of backward jobs, each on its tier.
-``BAGS`` counts the bags of backward jobs as well. The busy, stall and wait
-counters count backward jobs as forward ones. ``ECC_ADDR`` holds the tier
-line of the most recent read with a corrected word in bits 31:0, and 0 until
-the first. A read whose errors are all uncorrectable does not change it.
+Row counts exclude rows with an address error and rows in remote ranges. They
+include the target rows, state lines and gradient rows of backward jobs, each
+on its tier. ``BAGS`` counts the bags of backward jobs as well. The busy,
+stall and wait counters count backward jobs as forward ones. ``ECC_ADDR``
+holds the tier line of the most recent read with a corrected word in bits
+31:0, and 0 until the first. A read whose errors are all uncorrectable does
+not change it.
 
 Two registers follow the occupancy of the landing buffer. A line is in use
 from the cycle a fresh row is issued with it until the cycle its slot is
@@ -1679,7 +2294,8 @@ changes the number or order of vectors.
    * - 2
      - ``row_addr``
      - an index is outside the table's ranges, an off-chip row crosses a
-       4 KB page, or an on-chip row runs past the tier
+       4 KB page, an on-chip row runs past the tier, or an index lies in a
+       remote range of a table that the job does not mark as sharded
      - the row is not read; its bag is poisoned
    * - 3
      - ``bag_bad``
@@ -1699,8 +2315,9 @@ changes the number or order of vectors.
      - job aborted, one log entry (sample 0, table 0)
    * - 6
      - ``table_bad``
-     - ``T`` outside 1 to 256, pooling mode 3, or a table with ``D`` = 0 in
-       the job's copy
+     - ``T`` outside 1 to 256, pooling mode 3, a table with ``D`` = 0 in
+       the job's copy, or a sharded descriptor whose member mask lacks its
+       home or this instance
      - job aborted, one log entry (sample 0, table number of the first bad
        descriptor, 0 when ``T`` is invalid)
    * - 7
@@ -1729,6 +2346,26 @@ changes the number or order of vectors.
      - a table-port write response is SLVERR or DECERR
      - job completes with the error, one log entry per failing write, the
        row's contents unknown
+   * - 13
+     - ``xchg_fail``
+     - at a home, a member fails for a job (timeout, mismatch or newer), or
+       a sync arrives outside the wait
+     - one exchange entry; the home bags that need the member for the rest
+       of the job are poisoned with ``remote_poison``
+   * - 14
+     - ``remote_poison``
+     - a home bag takes a poisoned partial, or a member it needs has failed
+       for its job
+     - bag poisoned; the member logs its own causes when it releases its
+       bag
+   * - 15
+     - ``xchg_drop``
+     - a partial arrives beyond its source's free lines (overflow), or a
+       header cuts short a partial of the same source (cut)
+     - packet dropped, one exchange entry
+
+A poisoned member bag writes its entry on the member when it is released,
+although it emits no vector there.
 
 In a backward job, ``bag_bad``, ``csr_resp``, ``row_addr``, ``row_resp``
 and ``ecc_uncorr`` keep their meaning for the row's own reads and skip the
@@ -1813,3 +2450,39 @@ Concurrent requests
        updates
      - a forward job cannot overlap it; a load read sees old or new data per
        line, order free
+   * - a sync from a member while a combine waits on that member
+     - the sync fails the member for the combine's job, so the bag takes
+       nothing from it and is poisoned with ``remote_poison``; one entry
+       (sync). When the combine has already begun to read a packet of that
+       member, the bag either uses the packet or is poisoned, order free
+   * - a credit return from an instance and the start of a partial to it
+       in one cycle
+     - both take effect; the partial is checked against the credit before
+       the return, and the returned lines can be spent from the next cycle
+   * - a credit return owed to an instance and a partial to it, both ready
+       at a packet boundary
+     - the credit return is sent first
+   * - a marker of job ``q + 1`` and a partial of job ``q`` from one member
+     - the marker follows the partial on the network and is absorbed on
+       arrival, while the partial waits in the partition and is used for
+       job ``q``; the newer rule applies only once the partition holds
+       nothing of job ``q``. A marker that arrives in the cycle in which a
+       combine finds the partition empty moves the start of the timeout
+       count, or the failure, by at most one cycle
+   * - a sync and a partly received partial of the same source
+     - the partial is dropped as cut, with an entry and a count in
+       ``XCHG_DROPS``, and the sync clears the partition and fails the source
+       with an entry of its own; the two entries appear in either order
+   * - an overflow check and a background drain of the same partition in
+       one cycle
+     - the header is checked against the free lines at the start of the
+       cycle, so lines that the drain frees in that cycle do not count for
+       it
+   * - a member's failure for job ``q`` and an arriving partial of job
+       ``q`` from it
+     - the partial is dropped, on arrival when its header comes after the
+       failure and at the head when it came before, either way for a header
+       in the failure's cycle; its lines are returned, it counts once in
+       ``XCHG_DROPS`` and it is not logged
+   * - a sync answer owed to an instance and the enable's sync to it
+     - one sync is sent
