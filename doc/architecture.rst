@@ -592,6 +592,179 @@ over row reads, and the round robin of the maintenance requesters
 read-modify-write is between its read and its write, every other write of
 that line waits, so two writes of one line never interleave.
 
+Exchange between instances
+==========================
+
+A table too large for one instance is split by row ranges across a group of
+instances. Each member reduces the rows it holds, and the exchange unit
+(``msm_xchg``) carries the partial of each bag over the chip network to the
+table's home, whose merger adds the partials in a fixed order. The exchange
+unit is written and tested alone against its own testbench. The changes to
+the front end, merger, output stage, status and registers that connect it are
+planned and described below as such, and ``msm_top`` has no exchange ports
+yet.
+
+.. code-block:: text
+
+   msm_merger ---- member items, bag order -----> send side -----------------------> m_axis_xchg
+     |    ^        (partials, job markers)          ^     ^
+     |    |                              owed lines |     | credit returns, sync answers
+     |    '---- combine responses ----.             |     |
+     '--------- combine requests ---> head logic ---'     |
+                                      (drain, timer)      |
+                                          ^               |
+                                          |               |
+                                   receive buffer <--- receive side <--------------- s_axis_xchg
+                                    (1,024 x 512)
+
+Exchange unit (``msm_xchg``)
+----------------------------
+
+The unit's types are in ``msm_xchg_pkg``: the header (``xhdr_t``), the
+member item (``xmem_t``), the combine request and response (``xreq_t``,
+``xrsp_t``), the configuration from the registers (``xcfg_t``), the counter
+events (``xevt_t``) and the log record (``xlog_t``). The parameter
+``PART_LINES`` (128) sets the lines of each of the eight partitions.
+
+Send side
+  The merger hands over member items in bag order. A marker item is one
+  transfer with the job's ``seq``. A bag item is one transfer for an empty or
+  poisoned bag, or one transfer per line of the partial, each carrying the
+  header fields. The send side holds a credit counter toward each of the
+  eight instances, 128 at reset and again when a sync goes to it, a pending
+  sync flag per instance, and the count of freed lines owed to each source.
+  At each packet boundary it picks, in this order, a pending sync, a marker
+  at the head of the item stream, a nonzero owed count as a credit return,
+  and a partial at the head of the item stream. A partial starts only when
+  the credit toward its home covers ``1 + lines`` and a sync has gone to the
+  home, and the credit is spent at the header. A marker becomes one header
+  for each instance of ``XCHG_PEERS`` that has had a sync. The unit pulses
+  ``o_mem_sent`` when the last beat of a bag item's packet is accepted, so
+  that the output stage can count the packets of a job. ``o_idle``
+  is high when no item is queued and no packet is waiting or partly sent.
+
+Receive side
+  The receive side takes a beat in every cycle and keeps per source a synced
+  flag, the state of the open partial (beats still expected, and whether it
+  is being dropped) and a write pointer into the source's partition. Beats of
+  a source in the wait are discarded until its sync. A sync outside the wait
+  clears the partition, fails the source for the current job and raises an
+  answer. A marker sets ``started[s]``, and a credit return goes to the send
+  side's counter. A partial header is checked against the partition's free
+  lines (overflow) and the source's failed job before its first beat is
+  written, and a header that arrives while a partial of its source is open
+  drops that partial (cut). A stored packet becomes visible to the head logic
+  when its last beat has been written.
+
+Receive buffer
+  1,024 lines of 512 bits in a ``msm_ram_1r1w`` array. Partition ``s`` holds
+  lines ``128s`` to ``128s + 127`` as a ring, and a packet's header takes the
+  first of its lines. The receive side takes the write port every cycle it
+  stores a beat, and the head logic and the background drain share the read
+  port. By the wrapper's rule the array is 16 rows by 8 columns of
+  fakeregfile_64x64 macros.
+
+Head logic
+  Combine requests arrive in bag order, each with the bag's ``seq``,
+  ``sample``, ``tpos``, line count and source mask. For each source in the
+  mask, in ascending instance number, the head logic takes the header of the
+  partition's head packet and decides as the interface specification's table
+  of head cases gives: it sends the packet's lines as responses at one
+  line per cycle, or one empty, poison or fail beat, or drops the packet and
+  reads the next head, or waits. It keeps ``started[s]``, the failed job of
+  each source and the current job (the ``seq`` of the latest request
+  accepted). A packet's lines return to the free count of its partition and
+  to the owed count of its source after its last line has been read or when
+  it is dropped.
+
+Background drain
+  When no request uses the read port, the drain takes the partitions in turn
+  and drops a head packet of a job older than the current job or of the job
+  its source has failed for. Stale packets therefore leave
+  a partition even when no combine needs that source, and their lines go
+  back to the sender.
+
+Timer
+  One 32-bit counter follows the source that the head logic waits on. It
+  restarts for each bag and source, counts while the partition is empty and
+  ``started[s]`` equals the request's ``seq``, and fails the source once it
+  reaches a nonzero ``XCHG_TIMEOUT``. A wait before the source's marker does
+  not count, because the source may be running a long job without sharded
+  tables.
+
+Failures, logged drops and syncs leave on ``o_log``, at most one a cycle, and
+every packet, beat, wait, timeout, failure and drop raises a flag of
+``o_evt`` for the counters. ``o_status`` gives the home wait, the source
+waited on and the synced mask for ``XCHG_STATUS``.
+
+Planned changes to the other units
+----------------------------------
+
+Front end
+  The table-list check reads ``sharded``, ``home`` and ``members`` and fails
+  a mask that lacks the home or this instance. A row in a remote range drops
+  out at classification and counts on neither tier, and the bag length still
+  counts it. The close record marks a bag as local, member or home, with the
+  home or the source mask, and the job record carries the vector count ``B``
+  per table not sharded or homed here, and the job's ``seq``.
+
+Merger
+  A member bag's slot is complete when its local partial is. A member walk,
+  separate from the release pointer, hands complete member bags to the
+  exchange unit in bag order as FP32 lines with no mean or rounding, passing
+  home bags that still wait, and puts a marker item ahead of the first bag of
+  each job with sharded tables. The release later frees the slot without a
+  vector. A home bag sends a combine request once its local partial is
+  complete and adds each response into its slot with the merger's adder and
+  partial-sum banks, local partial first and then the members in ascending
+  instance number. A fail or poison response poisons the slot
+  (``remote_poison``). The release then applies the mean and rounding as
+  for any bag.
+
+Output stage
+  A job's vector count comes from the job record. A job with member bags
+  completes, in ring order, once its vectors are out and ``o_mem_sent`` has
+  pulsed for each of them.
+
+Status and registers
+  ``XCHG_CTRL``, ``XCHG_PEERS``, ``XCHG_TIMEOUT``, ``XCHG_STATUS`` and the ten
+  counters sit in the status window (0x04A0 to 0x04E4). ``err_t`` grows to
+  16 bits with ``xchg_fail``, ``remote_poison`` and ``xchg_drop``, and the
+  status unit writes the exchange unit's log records as exchange entries.
+  ``STATUS.idle`` takes ``o_idle`` as one more unit idle bit.
+
+Budgets
+-------
+
+The target workload is two instances at full size, each of the 26 tables of
+128-element BF16 rows sharded across both with ranges alternating between
+them, homes alternating by table, all rows off-chip, pooling lengths 1 to
+64, 400 cycles of memory latency and 100 cycles of network latency each way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Quantity
+     - Figure
+   * - rows read per instance per bag
+     - about 16, 32 bus cycles
+   * - packets per instance per bag
+     - half a packet sent and half received, 9 lines each, plus credit
+       returns, about 16% of each direction of the link
+   * - home adds
+     - one add of 8 beats per home bag on the merger's adder and banks,
+       which all-off-chip rows leave free of path merges
+   * - credit per destination
+     - 128 lines, 14 packets, about 900 cycles of lead against a round trip
+       of about 250
+   * - merger slots held by a home bag
+     - about 150 cycles of skew and network latency, 5 slots of 64
+
+A table split across all eight instances with short bags makes the home do up
+to seven adds per bag, so such a group is merger-bound, and no rate is set
+for it.
+
 Ordering and flow control
 =========================
 
@@ -645,6 +818,11 @@ reset.
      - read engine at AW
      - write response
      - read engine allocates, optimizer counts
+   * - exchange credit (128 lines toward each instance)
+     - exchange unit, ``1 + lines`` per partial it sends
+     - credit return once the home has read or dropped the packet; all
+       128 lines when a sync is sent
+     - exchange unit of the sender
 
 Merged rows need reader-queue entries without taking lines or slots, so the
 reader queue is a credit of its own; a bag of 1,024 copies of one row stops

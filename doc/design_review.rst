@@ -432,6 +432,103 @@ path for 128-element rows, for which no rate is specified. The tests that
 cover the formats are listed in the verification document, under FP8 row
 formats.
 
+Exchange between instances
+--------------------------
+
+The exchange between instances was reviewed in the same review as the FP8
+formats, against the requirements and the architecture's section on it, with
+the cases worked through its meeting points with the merger, front end,
+output stage, stop and reset. The tests named below come with the top-level
+integration of the exchange unit and are all planned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 30
+     - Homes alternate by table between two instances. If a member's partial
+       could leave only through the in-order release, and a home bag is
+       released only after its remote partial has been added, A's bag
+       ``k - 1`` goes to B, B combines and releases it, and only then sends
+       its own partial of bag ``k`` back to A. That takes about 140 cycles a
+       bag against 32 cycles of reads, so the buses carry beats in about 23%
+       of cycles and every slot is full.
+     - high
+     - Member bags go to the exchange unit in bag order as soon as their
+       local partial is complete, passing home bags that still wait. The
+       in-order release only frees their slots.
+     - Planned top-level ``perf_xchg`` (two instances at the target
+       workload) and ``xchg_mixed_homes`` (sharded and local tables with
+       homes alternating, member bags passing waiting home bags).
+   * - 31
+     - Jobs X, Y and Z carry tags 1, 2 and 1, and one member runs Y before
+       X. The home fails the member for X but keeps its Y packets. X's
+       packets arrive later while the home runs Z, match Z's first bag
+       exactly, and are added into Z's vectors unpoisoned. With Z tagged 3,
+       X's packets block the partition for good.
+     - high
+     - A 16-bit job sequence number, drawn from one counter for every
+       instance that exchanges, in the job descriptor and every header,
+       compared by serial arithmetic. A head packet of an older job is
+       dropped and its lines returned, a packet of the current job that
+       does not match fails the member and is dropped, and a member that
+       has started a newer job with nothing of this one buffered fails at
+       once.
+     - Planned top-level ``xchg_job_order`` (members given different job
+       orders), ``xchg_seq_repeat`` (a sequence number repeating an old
+       one) and ``xchg_header_mismatch``: stale packets dropped and counted,
+       failures logged, the following jobs bit-exact.
+   * - 32
+     - Both members queue a long backward job and then a forward job with
+       sharded tables. One member finishes the backward job 1.4 million
+       cycles later, so the home's first bag times out after 2^20 cycles and
+       every home vector of the job is poisoned, with no error anywhere else.
+       A job without sharded tables queued on one member does the same.
+     - high
+     - A member sends a job marker, which needs no credit, when it starts a
+       job with sharded tables. The home's wait on a member is limited only
+       once that member has started the home's current job.
+     - Planned top-level ``xchg_long_backward`` (no timeout, bit-exact) and
+       ``xchg_member_stop`` (a member that stops in mid-job times out).
+   * - 33
+     - The group is reset with a partial and a credit return still in the
+       network. After the reset the stale partial mismatches the rerun's
+       first bag, and the stale credit return gives a sender 137 lines for a
+       partition of 128, so a later packet overflows it. A lone reset never
+       returns the lines held in the wiped partition, and repeated resets
+       starve the sender.
+     - high
+     - After reset an instance discards everything from a source until that
+       source's sync, and on enable it sends a sync to each peer. A sync
+       that arrives outside that wait clears the partition, restores 128
+       lines of credit, fails the source for the current job and is
+       answered. Header beats are marked in ``tuser``, so a packet cut
+       short by a reset is dropped. Misima-EGR interface, Clock and reset,
+       allows a reset only once the instance and its peers show each other
+       synced, so that no sync crosses a reset.
+     - Planned top-level ``xchg_group_reset`` (packets and credit returns in
+       flight), ``xchg_lone_reset``, and the proof ``xchg.credit`` (lines
+       conserved between each sender's credit and its partition at each
+       receiver across syncs).
+   * - 34
+     - Software writes stop to two members while one has already started
+       the next job. One member halts, the other keeps sending into a
+       partition that is never freed, neither reaches idle, and a reset of
+       one instance alone cannot be reached safely.
+     - medium
+     - Stop and idle keep their meaning for the AXI ports and the exchange
+       send side. A lone reset needs no stop across the group, because the
+       sync restores credits and partitions and the peers fail the reset
+       instance for their current jobs.
+     - Planned top-level ``xchg_lone_reset``: stop, idle and reset of one
+       instance while its peers run jobs that include it; the peers' jobs
+       complete with the failure logged and the next jobs are bit-exact.
+
 Invariants
 ----------
 
