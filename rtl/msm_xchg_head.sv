@@ -433,7 +433,8 @@ module msm_xchg_head
 
   assign o_rsp_valid = rsp_pop_valid && i_rst_n;
 
-  // failures: one from the head rules, one from a sync, in one cycle
+  // Failures: one from the head rules, one from a sync, in one cycle. A sync
+  // is logged every time, but fails its source only once per job.
   logic sync_fail;
 
   assign sync_fail = i_clear_valid && cur_valid_r
@@ -627,18 +628,19 @@ module msm_xchg_head
       timeout_r   <= 1'b0;
       fails_r     <= '0;
       drop_r      <= 1'b0;
+      wait_src_r  <= '0;
     end else begin
+      wait_src_r  <= cs;
       fail_log_r  <= act_fail;
-      sync_log_r  <= sync_fail;
+      sync_log_r  <= i_clear_valid;
       home_wait_r <= waiting;
       timeout_r   <= act && d_timeout;
       fails_r     <= 2'(act_fail) + 2'(sync_fail);
-      drop_r      <= (act && d_old) || bg;
+      drop_r      <= (act && (d_old || d_mismatch)) || bg;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    wait_src_r             <= cs;
     fail_log_data_r.cause  <= fail_cause;
     fail_log_data_r.src    <= cs;
     fail_log_data_r.seq    <= req_r.seq;
@@ -646,9 +648,9 @@ module msm_xchg_head
     fail_log_data_r.tpos   <= req_r.tpos;
     sync_log_data_r.cause  <= XL_SYNC;
     sync_log_data_r.src    <= i_clear_src;
-    sync_log_data_r.seq    <= cur_seq_r;
-    sync_log_data_r.sample <= req_r.sample;
-    sync_log_data_r.tpos   <= req_r.tpos;
+    sync_log_data_r.seq    <= cur_valid_r ? cur_seq_r : '0;
+    sync_log_data_r.sample <= '0;
+    sync_log_data_r.tpos   <= '0;
   end
 
   assign o_fail_log_valid = fail_log_r;

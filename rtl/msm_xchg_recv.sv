@@ -338,8 +338,8 @@ module msm_xchg_recv
       ret_r       <= part_fail;
       cut_log_r   <= cut_write;
       over_log_r  <= part_over;
-      pkt_recv_r  <= head_beat;
-      beat_recv_r <= head_beat || data_beat;
+      pkt_recv_r  <= head_beat || sync_join;
+      beat_recv_r <= head_beat || data_beat || sync_join;
       drops_r     <= 2'(cut_write) + 2'(part_over) + 2'(part_fail);
     end
   end

@@ -161,7 +161,7 @@ module msm_xchg_send
   logic mk_last;
 
   assign boundary = !in_pkt_r && out_ready;
-  assign sel_sync = boundary && sync_pend_r != '0;
+  assign sel_sync = boundary && enable_r && sync_pend_r != '0;
   assign sel_marker = boundary && !sel_sync && mk_head && mk_left != '0;
   assign sel_ret = boundary && !sel_sync && !sel_marker && ret_cand != '0;
   assign sel_part = boundary && !sel_sync && !mk_head && ret_cand == '0 && part_ok;
@@ -195,7 +195,7 @@ module msm_xchg_send
       hdr.seq    = mem.seq;
       hdr.sample = mem.sample;
       hdr.tpos   = mem.tpos;
-      hdr.empty  = mem.empty;
+      hdr.empty  = mem.empty && !mem.poison;
       hdr.poison = mem.poison;
       hdr.lines  = part_lines;
     end
@@ -277,7 +277,9 @@ module msm_xchg_send
       if (i_enable && !enable_r) begin
         sync_pend_r <= sync_pend_r | (peers_r & ~self_hot);
       end
-      if (i_clear_valid && enable_r) begin
+      // one sync at most is pending per peer, so an answer owed before the
+      // enable leaves as that peer's sync
+      if (i_clear_valid) begin
         sync_pend_r[i_clear_src] <= 1'b1;
       end
       if (sel_sync) begin
@@ -328,7 +330,8 @@ module msm_xchg_send
   assign o_pkt_sent = pkt_sent_r;
   assign o_beat_sent = beat_sent_r;
   assign o_credit_wait = credit_wait_r;
-  assign o_idle = !mem_valid && !in_pkt_r && !port_valid && sync_pend_r == '0 && ret_cand == '0;
+  assign o_idle = !mem_valid && !in_pkt_r && !port_valid && !(enable_r && sync_pend_r != '0)
+      && ret_cand == '0;
 
 `ifndef SYNTHESIS
   logic              port_open_r;
