@@ -85,6 +85,7 @@ include dv/unit/reducer/reducer.mk
 include dv/unit/fe/fe.mk
 include dv/unit/optim/optim.mk
 include dv/unit/regs/regs.mk
+include dv/unit/xchg/xchg.mk
 include dv/tests/fpu/fpu.mk
 include dv/mutants/mutants.mk
 include dv/py/py.mk
