@@ -359,6 +359,7 @@ module tb_xchg;
   int total_rsp_beats;
   int total_fail_answers;
   int total_pkts;
+  int first_cycle_beats;
 
   task automatic fail(string message);
     errors++;
@@ -690,6 +691,7 @@ module tb_xchg;
     s = pres_src[d];
     w = b.data;
     net_activity = cycle;
+    if (!rst_prev[d]) first_cycle_beats++;
     if (b.epoch == pair_epoch[s][d]) pair_current[s][d]--;
     if (trace && b.user) $display("%0d: slot %0d receives kind %0d from slot %0d, credit field %0d", cycle, d, h_kind(w), s, h_credit(w));
     if (b.user && b.counted && b.epoch == pair_epoch[s][d]) begin
@@ -1858,6 +1860,7 @@ module tb_xchg;
     total_rsp_beats = 0;
     total_fail_answers = 0;
     total_pkts = 0;
+    first_cycle_beats = 0;
     rate_first = 0;
     rate_check = 1'b0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));

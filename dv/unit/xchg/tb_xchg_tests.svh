@@ -470,6 +470,7 @@
 
     rst_req = '{default: 1'b1};
     repeat (6) @(negedge clk);
+    first_cycle_beats = 0;
     for (int s = 0; s < SLOTS; s++) begin
       if (!active[s]) continue;
       item_pos[s] = 0;
@@ -482,6 +483,8 @@
       enable_req[s] = 1'b1;
     end
     repeat (2) @(negedge clk);
+    // the network held beats for every instance through the reset
+    if (first_cycle_beats == 0) fail("no beat taken in the first cycle after reset");
     randomize_rates(60);
 
     finish_clean(0, n_jobs - 1);
