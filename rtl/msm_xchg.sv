@@ -226,6 +226,8 @@ module msm_xchg
       .o_mem_sent        (o_mem_sent),
       .i_clear_valid     (clear_valid),
       .i_clear_src       (clear_src),
+      .i_hold_valid      (hold_valid),
+      .i_hold_src        (hold_src),
       .i_credit_valid    (credit_valid),
       .i_credit_src      (credit_src),
       .i_credit_lines    (credit_lines),

@@ -17,9 +17,11 @@ module msm_xchg_send
     input  xmem_t i_mem,
     output logic  o_mem_sent,
 
-    // sync from a peer outside the wait
+    // sync from a peer outside the wait, and a source whose packet is read
     input logic              i_clear_valid,
     input logic [INST_W-1:0] i_clear_src,
+    input logic              i_hold_valid,
+    input logic [INST_W-1:0] i_hold_src,
 
     // credit returned by a peer
     input logic                     i_credit_valid,
@@ -108,6 +110,7 @@ module msm_xchg_send
   logic                port_bag_end;
 
   // candidates at a packet boundary
+  logic [NUM_INST-1:0] sync_ready;
   logic [NUM_INST-1:0] mk_left;
   logic [NUM_INST-1:0] ret_cand;
   logic [NUM_INST-1:0] credit_fits;
@@ -120,6 +123,11 @@ module msm_xchg_send
   logic [XLINES_W-1:0] part_lines;
   logic [  USED_W-1:0] part_cost;
 
+  // An answer waits while the combine engine still reads a packet of that
+  // source, whose lines stay reserved across the clear. The source sends
+  // nothing before it has seen the answer, so its new packets find every
+  // line of the partition free.
+  assign sync_ready = sync_pend_r & ~(i_hold_valid ? NUM_INST'(1) << i_hold_src : '0);
   assign mk_head    = mem_valid && mem.marker;
   assign part_head  = mem_valid && !mem.marker && !in_pkt_r;
   assign mk_left    = peers_r & synced_to_r & ~self_hot & ~mk_sent_r;
@@ -138,7 +146,7 @@ module msm_xchg_send
     mk_dest   = '0;
     ret_dest  = '0;
     for (int peer = NUM_INST - 1; peer >= 0; peer--) begin
-      if (sync_pend_r[peer]) begin
+      if (sync_ready[peer]) begin
         sync_dest = INST_W'(peer);
       end
       if (mk_left[peer]) begin
@@ -161,7 +169,7 @@ module msm_xchg_send
   logic mk_last;
 
   assign boundary = !in_pkt_r && out_ready;
-  assign sel_sync = boundary && enable_r && sync_pend_r != '0;
+  assign sel_sync = boundary && enable_r && sync_ready != '0;
   assign sel_marker = boundary && !sel_sync && mk_head && mk_left != '0;
   assign sel_ret = boundary && !sel_sync && !sel_marker && ret_cand != '0;
   assign sel_part = boundary && !sel_sync && !mk_head && ret_cand == '0 && part_ok;
