@@ -1431,8 +1431,10 @@ returned.
 A header from a source whose partial is still expecting data beats cuts that
 partial short (cut). The unfinished packet is dropped, its written lines are
 freed without a credit return, since the reset that cut it restores the
-sender's credit, and it is logged with ``xchg_drop``. The new header is then
-taken as usual. A data beat from a source with no partial open is discarded.
+sender's credit, and it is logged with ``xchg_drop``. A partial that was
+already being dropped on arrival (overflow or a failed job) is not logged or
+counted again when a header cuts it. The new header is then taken as usual.
+A data beat from a source with no partial open is discarded.
 
 Sync
 ----
