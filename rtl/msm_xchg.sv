@@ -60,8 +60,9 @@ module msm_xchg
   logic  [        PTR_W-1:0] clear_ptr;
   logic  [     NUM_INST-1:0] sync_ahead;
   logic  [     NUM_INST-1:0] started_upd;
+  logic  [     NUM_INST-1:0] started_retire;
   logic  [     NUM_INST-1:0] started_valid;
-  logic  [       XSEQ_W-1:0] started_seq   [NUM_INST];
+  logic  [       XSEQ_W-1:0] started_seq    [NUM_INST];
   logic  [     NUM_INST-1:0] synced;
   logic                      credit_valid;
   logic  [       INST_W-1:0] credit_src;
@@ -72,7 +73,7 @@ module msm_xchg
 
   // combine engine to receive port and sender
   logic  [     NUM_INST-1:0] fail_valid;
-  logic  [       XSEQ_W-1:0] fail_seq      [NUM_INST];
+  logic  [       XSEQ_W-1:0] fail_seq       [NUM_INST];
   logic                      hold_valid;
   logic  [       INST_W-1:0] hold_src;
   logic  [        PTR_W-1:0] hold_end;
@@ -87,21 +88,21 @@ module msm_xchg
 
   // logs and events
   logic  [         LOGS-1:0] log_valid;
-  xlog_t                     log_entry     [    LOGS];
+  xlog_t                     log_entry      [    LOGS];
   logic                      pkt_recv;
   logic                      beat_recv;
   logic                      sync_recv;
-  logic  [              1:0] drops_recv;
+  logic  [   XEVT_CNT_W-1:0] drops_recv;
   logic                      home_wait;
   logic  [       INST_W-1:0] wait_src;
   logic                      timeout;
-  logic  [              1:0] fails;
+  logic  [   XEVT_CNT_W-1:0] fails;
   logic                      drop_head;
   logic                      pkt_sent;
   logic                      beat_sent;
   logic                      credit_wait;
-  logic                      drop;
-  logic                      fail;
+  logic  [   XEVT_CNT_W-1:0] drops;
+  logic  [   XEVT_CNT_W-1:0] fails_out;
 
   msm_xchg_recv #(
       .PART_LINES(PART_LINES)
@@ -117,6 +118,7 @@ module msm_xchg
       .s_axis_xchg_tready(s_axis_xchg_tready),
       .i_fail_valid      (fail_valid),
       .i_fail_seq        (fail_seq),
+      .i_started_retire  (started_retire),
       .i_hold_valid      (hold_valid),
       .i_hold_src        (hold_src),
       .i_hold_end        (hold_end),
@@ -188,6 +190,7 @@ module msm_xchg
       .i_started_upd   (started_upd),
       .i_started_valid (started_valid),
       .i_started_seq   (started_seq),
+      .o_started_retire(started_retire),
       .o_fail_valid    (fail_valid),
       .o_fail_seq      (fail_seq),
       .o_hold_valid    (hold_valid),
@@ -263,8 +266,8 @@ module msm_xchg
       .i_fails     (fails),
       .o_log_valid (o_log_valid),
       .o_log       (o_log),
-      .o_drop      (drop),
-      .o_fail      (fail)
+      .o_drops     (drops),
+      .o_fails     (fails_out)
   );
 
   // counters' events and status
@@ -277,9 +280,9 @@ module msm_xchg
     o_evt.home_wait   = home_wait;
     o_evt.credit_wait = credit_wait;
     o_evt.timeout     = timeout;
-    o_evt.fail        = fail;
+    o_evt.fail        = fails_out;
     o_evt.sync        = sync_recv;
-    o_evt.drop        = drop;
+    o_evt.drop        = drops;
   end
 
   assign o_status.home_wait = home_wait;
@@ -287,9 +290,7 @@ module msm_xchg
   assign o_status.synced    = synced;
 
 `ifndef SYNTHESIS
-  // Lines conserved per source: what the receive port counts as used is the
-  // ring between the two pointers, the rest of the open packet, the packet
-  // being read and a release on its way back, modulo the partition size.
+  // lines conserved per source, modulo the partition size
   for (genvar s = 0; s < NUM_INST; s++) begin : g_conserve
     logic [PTR_W-1:0] ring;
     logic [PTR_W-1:0] open_rest;
@@ -319,6 +320,9 @@ module msm_xchg
   assert property (@(posedge i_clk)
     !i_rst_n |-> !s_axis_xchg_tready && !m_axis_xchg_tvalid && !o_mem_ready && !o_req_ready
         && !o_rsp_valid && !o_log_valid);
+  a_req_sources :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_req_valid && o_req_ready |-> i_req.sources != '0 && !i_req.sources[i_instance_id]);
   a_one_write_one_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wr_valid && rd_en |-> wr_addr != rd_addr);

@@ -30,8 +30,9 @@ module msm_xchg_head
     input logic [NUM_INST-1:0] i_started_valid,
     input logic [  XSEQ_W-1:0] i_started_seq  [NUM_INST],
 
+    output logic [NUM_INST-1:0] o_started_retire,
     output logic [NUM_INST-1:0] o_fail_valid,
-    output logic [  XSEQ_W-1:0] o_fail_seq  [NUM_INST],
+    output logic [XSEQ_W-1:0] o_fail_seq[NUM_INST],
 
     // packet being read, and lines released
     output logic              o_hold_valid,
@@ -48,18 +49,24 @@ module msm_xchg_head
     output logic [BUF_ADDR_W-1:0] o_rd_addr,
     input  logic [    LINE_W-1:0] i_rd_data,
 
-    output logic               o_fail_log_valid,
-    output xlog_t              o_fail_log,
-    output logic               o_sync_log_valid,
-    output xlog_t              o_sync_log,
-    output logic               o_home_wait,
-    output logic  [INST_W-1:0] o_wait_src,
-    output logic               o_timeout,
-    output logic  [       1:0] o_fails,
-    output logic               o_drop
+    output logic                   o_fail_log_valid,
+    output xlog_t                  o_fail_log,
+    output logic                   o_sync_log_valid,
+    output xlog_t                  o_sync_log,
+    output logic                   o_home_wait,
+    output logic  [    INST_W-1:0] o_wait_src,
+    output logic                   o_timeout,
+    output logic  [XEVT_CNT_W-1:0] o_fails,
+    output logic                   o_drop
 );
 
   localparam int RSP_DEPTH = 4;
+
+  // partition pointers wrap at their width
+  if (PART_LINES != 2 ** PTR_W) begin : g_part_pow2
+    $error("PART_LINES must be a power of two");
+  end
+
   localparam int RSP_CNT_W = $clog2(RSP_DEPTH + 3) + 1;
   localparam int REM_W = XLINES_W;
 
@@ -96,8 +103,7 @@ module msm_xchg_head
 
   assign req_pop = req_head_valid && !req_active_r;
 
-  // per-partition head state; the line count and the read pointer past the
-  // head packet are kept beside its header
+  // per-partition head state, with the head packet's size and end
   logic  [  USED_W-1:0] avail_r      [NUM_INST];
   logic  [  USED_W-1:0] avail_more   [NUM_INST];
   logic  [  USED_W-1:0] avail_less   [NUM_INST];
@@ -106,13 +112,14 @@ module msm_xchg_head
   logic  [  USED_W-1:0] lines_one_r  [NUM_INST];
   logic  [NUM_INST-1:0] hdr_valid_r;
   logic  [NUM_INST-1:0] fetch_pend_r;
+  // a cached header keeps its kind, source and credit fields unread
   /* verilator lint_off UNUSEDSIGNAL */
   xhdr_t                hdr_r        [NUM_INST];
   /* verilator lint_on UNUSEDSIGNAL */
   logic  [NUM_INST-1:0] fail_valid_r;
   logic  [  XSEQ_W-1:0] fail_seq_r   [NUM_INST];
 
-  // sources that must not be touched this cycle: a sync is on the way in
+  // sources with a sync on the way in are left alone
   logic  [NUM_INST-1:0] clear_hit;
   logic  [NUM_INST-1:0] block;
 
@@ -122,9 +129,8 @@ module msm_xchg_head
 
   assign block = i_sync_ahead | clear_hit;
 
-  // Each source's checks against the request are registered, so a decision
-  // only selects among flags; a flag is fresh once its inputs have held
-  // still for a cycle.
+  // per-source checks against the request, registered
+  // a flag is used only once its inputs have held still for a cycle
   logic [NUM_INST-1:0] f_older_r;
   logic [NUM_INST-1:0] f_same_r;
   logic [NUM_INST-1:0] f_match_r;
@@ -158,10 +164,20 @@ module msm_xchg_head
     end
   end
 
-  // Current source: the lowest one left in the request. It is a register,
-  // and the one after it is found ahead, so a decision only selects it.
+  // failures and starts older than a newly taken request are retired, so
+  // that neither is read backwards once the sequence numbers wrap
+  logic [NUM_INST-1:0] fail_retire;
+  logic [NUM_INST-1:0] start_retire;
+
+  for (genvar s = 0; s < NUM_INST; s++) begin : g_retire
+    assign fail_retire[s]  = seq_older(fail_seq_r[s], req_head.seq);
+    assign start_retire[s] = i_started_valid[s] && seq_older(i_started_seq[s], req_head.seq);
+  end
+
+  assign o_started_retire = req_pop ? start_retire : '0;
+
+  // current source, and the one after it found ahead
   logic [  INST_W-1:0] cs_r;
-  logic [  INST_W-1:0] cs;
   logic [NUM_INST-1:0] cs_hot;
   logic                last_src;
   logic [  INST_W-1:0] cs_after;
@@ -180,7 +196,6 @@ module msm_xchg_head
     end
   end
 
-  assign cs       = cs_r;
   assign cs_hot   = NUM_INST'(1) << cs_r;
   assign last_src = (todo_r & ~cs_hot) == '0;
 
@@ -239,12 +254,12 @@ module msm_xchg_head
   logic                cs_empty;
   logic                cs_poison;
 
-  assign cs_lines   = hdr_r[cs].lines;
-  assign cs_empty   = hdr_r[cs].empty;
-  assign cs_poison  = hdr_r[cs].poison;
-  assign h          = hdr_valid_r[cs];
-  assign empty_part = !h && avail_r[cs] == '0;
-  assign can_decide = req_active_r && !cons_active_r && fresh_r[cs] && !block[cs];
+  assign cs_lines   = hdr_r[cs_r].lines;
+  assign cs_empty   = hdr_r[cs_r].empty;
+  assign cs_poison  = hdr_r[cs_r].poison;
+  assign h          = hdr_valid_r[cs_r];
+  assign empty_part = !h && avail_r[cs_r] == '0;
+  assign can_decide = req_active_r && !cons_active_r && fresh_r[cs_r] && !block[cs_r];
 
   always_comb begin
     d_fail_req = 1'b0;
@@ -253,24 +268,24 @@ module msm_xchg_head
     d_mismatch = 1'b0;
     d_newer    = 1'b0;
     d_timeout  = 1'b0;
-    if (f_failreq_r[cs]) begin
+    if (f_failreq_r[cs_r]) begin
       d_fail_req = 1'b1;
-    end else if (h && f_older_r[cs]) begin
+    end else if (h && f_older_r[cs_r]) begin
       d_old = 1'b1;
-    end else if (h && f_same_r[cs] && f_match_r[cs]) begin
+    end else if (h && f_same_r[cs_r] && f_match_r[cs_r]) begin
       d_use = 1'b1;
-    end else if (h && f_same_r[cs]) begin
+    end else if (h && f_same_r[cs_r]) begin
       d_mismatch = 1'b1;
-    end else if (h || (empty_part && f_st_newer_r[cs])) begin
+    end else if (h || (empty_part && f_st_newer_r[cs_r])) begin
       d_newer = 1'b1;
-    end else if (empty_part && f_st_same_r[cs] && at_limit_r) begin
+    end else if (empty_part && f_st_same_r[cs_r] && at_limit_r) begin
       d_timeout = 1'b1;
     end
   end
 
-  assign timed_wait = req_active_r && !cons_active_r && empty_part && !f_failreq_r[cs]
-      && !f_st_newer_r[cs] && f_st_same_r[cs] && i_timeout != '0;
-  assign waiting = req_active_r && !cons_active_r && empty_part && !f_failreq_r[cs];
+  assign timed_wait = req_active_r && !cons_active_r && empty_part && !f_failreq_r[cs_r]
+      && !f_st_newer_r[cs_r] && f_st_same_r[cs_r] && i_timeout != '0;
+  assign waiting = req_active_r && !cons_active_r && empty_part && !f_failreq_r[cs_r];
 
   // a decision that answers at once needs room for its beat
   logic act;
@@ -283,8 +298,11 @@ module msm_xchg_head
   assign act      = can_decide && (d_old || d_data || (d_beat && rsp_credit));
   assign act_fail = act && d_fail;
 
-  // wait on a source that has started the job
+  // wait on a source that has started the job, the count saturating
   logic [XTIMEOUT_W-1:0] wait_count_r;
+  logic [  XTIMEOUT_W:0] wait_next;
+
+  assign wait_next = {1'b0, wait_count_r} + 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -293,9 +311,9 @@ module msm_xchg_head
     end else if (!timed_wait || act || req_pop) begin
       wait_count_r <= '0;
       at_limit_r   <= 1'b0;
-    end else if (fresh_r[cs]) begin
-      wait_count_r <= wait_count_r + 1'b1;
-      at_limit_r   <= wait_count_r + 1'b1 >= i_timeout;
+    end else if (fresh_r[cs_r]) begin
+      wait_count_r <= wait_next[XTIMEOUT_W] ? wait_count_r : wait_next[XTIMEOUT_W-1:0];
+      at_limit_r   <= wait_next >= {1'b0, i_timeout};
     end
   end
 
@@ -347,7 +365,7 @@ module msm_xchg_head
   logic [NUM_INST-1:0] take_hit;
 
   assign take       = (act && d_take) || bg;
-  assign take_src   = bg ? bg_src : cs;
+  assign take_src   = bg ? bg_src : cs_r;
   assign take_lines = lines_one_r[take_src];
   assign take_hit   = (act && d_take ? cs_hot : '0) | (bg ? NUM_INST'(1) << bg_src : '0);
 
@@ -367,7 +385,7 @@ module msm_xchg_head
 
   always_comb begin
     p0_beat        = '0;
-    p0_beat.src    = cons_issue ? cons_src_r : cs;
+    p0_beat.src    = cons_issue ? cons_src_r : cs_r;
     p0_beat.first  = cons_issue ? cons_first_r : 1'b1;
     p0_beat.last   = cons_issue ? cons_left_r == REM_W'(1) : 1'b1;
     p0_beat.done   = cons_issue ? cons_left_r == REM_W'(1) && cons_done_r : last_src;
@@ -380,24 +398,27 @@ module msm_xchg_head
     if (!i_rst_n) begin
       p1_valid_r <= 1'b0;
       p1_rsp_r   <= 1'b0;
+      p1_read_r  <= 1'b0;
       p2_valid_r <= 1'b0;
       p2_rsp_r   <= 1'b0;
+      p2_read_r  <= 1'b0;
+      p2_void_r  <= 1'b0;
     end else begin
       p1_valid_r <= fetch;
       p1_rsp_r   <= cons_issue || (act && d_beat);
+      p1_read_r  <= cons_issue;
       p2_valid_r <= p1_valid_r;
       p2_rsp_r   <= p1_rsp_r;
+      p2_read_r  <= p1_read_r;
+      p2_void_r  <= clear_hit[p1_src_r];
     end
   end
 
   always_ff @(posedge i_clk) begin
     p1_src_r  <= fetch_src;
     p1_beat_r <= p0_beat;
-    p1_read_r <= cons_issue;
-    p2_void_r <= clear_hit[p1_src_r];
     p2_src_r  <= p1_src_r;
     p2_beat_r <= p1_beat_r;
-    p2_read_r <= p1_read_r;
     if (p1_valid_r || p1_read_r) begin
       rdata_r <= i_rd_data;
     end
@@ -433,8 +454,7 @@ module msm_xchg_head
 
   assign o_rsp_valid = rsp_pop_valid && i_rst_n;
 
-  // Failures: one from the head rules, one from a sync, in one cycle. A sync
-  // is logged every time, but fails its source only once per job.
+  // a sync is logged every time but fails its source once per job
   logic sync_fail;
 
   assign sync_fail = i_clear_valid && cur_valid_r
@@ -444,7 +464,7 @@ module msm_xchg_head
   for (genvar s = 0; s < NUM_INST; s++) begin : g_change
     assign change[s] = req_pop || clear_hit[s] || i_started_upd[s]
         || take_hit[s] || (p2_load && p2_src_r == INST_W'(s))
-        || (act_fail && cs == INST_W'(s));
+        || (act_fail && cs_r == INST_W'(s));
   end
 
   for (genvar s = 0; s < NUM_INST; s++) begin : g_avail
@@ -481,17 +501,18 @@ module msm_xchg_head
         req_active_r <= req_head.sources != '0;
         todo_r       <= req_head.sources;
         cur_valid_r  <= 1'b1;
+        fail_valid_r <= fail_valid_r & ~fail_retire;
       end
 
       if (act && !d_old) begin
-        todo_r[cs] <= 1'b0;
+        todo_r[cs_r] <= 1'b0;
         if (last_src) begin
           req_active_r <= 1'b0;
         end
       end
 
       if (act_fail) begin
-        fail_valid_r[cs] <= 1'b1;
+        fail_valid_r[cs_r] <= 1'b1;
       end
       if (sync_fail) begin
         fail_valid_r[i_clear_src] <= 1'b1;
@@ -535,7 +556,7 @@ module msm_xchg_head
       cur_seq_r <= req_head.seq;
     end
     if (act_fail) begin
-      fail_seq_r[cs] <= req_r.seq;
+      fail_seq_r[cs_r] <= req_r.seq;
     end
     if (sync_fail) begin
       fail_seq_r[i_clear_src] <= cur_seq_r;
@@ -550,23 +571,26 @@ module msm_xchg_head
   // consume: data lines one a cycle as the response queue has room
   always_ff @(posedge i_clk) begin
     if (act && d_data) begin
-      cons_src_r   <= cs;
-      cons_addr_r  <= rd_ptr_r[cs] + 1'b1;
+      cons_src_r   <= cs_r;
+      cons_addr_r  <= rd_ptr_r[cs_r] + 1'b1;
       cons_left_r  <= cs_lines;
       cons_first_r <= 1'b1;
       cons_done_r  <= last_src;
       cons_lines_r <= take_lines;
-      cons_end_r   <= next_ptr_r[cs];
-      cons_void_r  <= 1'b0;
-    end else begin
-      if (cons_issue) begin
-        cons_addr_r  <= cons_addr_r + 1'b1;
-        cons_left_r  <= cons_left_r - 1'b1;
-        cons_first_r <= 1'b0;
-      end
-      if (cons_active_r && clear_hit[cons_src_r]) begin
-        cons_void_r <= 1'b1;
-      end
+      cons_end_r   <= next_ptr_r[cs_r];
+    end else if (cons_issue) begin
+      cons_addr_r  <= cons_addr_r + 1'b1;
+      cons_left_r  <= cons_left_r - 1'b1;
+      cons_first_r <= 1'b0;
+    end
+  end
+
+  // a clear of the source being read keeps its lines from the credit return
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (act && d_data)) begin
+      cons_void_r <= 1'b0;
+    end else if (cons_active_r && clear_hit[cons_src_r]) begin
+      cons_void_r <= 1'b1;
     end
   end
 
@@ -607,16 +631,16 @@ module msm_xchg_head
   assign o_fail_seq   = fail_seq_r;
 
   // logs and events
-  logic                     fail_log_r;
-  xlog_t                    fail_log_data_r;
-  logic                     sync_log_r;
-  xlog_t                    sync_log_data_r;
-  logic                     home_wait_r;
-  logic        [INST_W-1:0] wait_src_r;
-  logic                     timeout_r;
-  logic        [       1:0] fails_r;
-  logic                     drop_r;
-  xlog_cause_e              fail_cause;
+  logic                         fail_log_r;
+  xlog_t                        fail_log_data_r;
+  logic                         sync_log_r;
+  xlog_t                        sync_log_data_r;
+  logic                         home_wait_r;
+  logic        [    INST_W-1:0] wait_src_r;
+  logic                         timeout_r;
+  logic        [XEVT_CNT_W-1:0] fails_r;
+  logic                         drop_r;
+  xlog_cause_e                  fail_cause;
 
   assign fail_cause = d_timeout ? XL_TIMEOUT : d_mismatch ? XL_MISMATCH : XL_NEWER;
 
@@ -630,19 +654,19 @@ module msm_xchg_head
       drop_r      <= 1'b0;
       wait_src_r  <= '0;
     end else begin
-      wait_src_r  <= cs;
+      wait_src_r  <= cs_r;
       fail_log_r  <= act_fail;
       sync_log_r  <= i_clear_valid;
       home_wait_r <= waiting;
       timeout_r   <= act && d_timeout;
-      fails_r     <= 2'(act_fail) + 2'(sync_fail);
+      fails_r     <= XEVT_CNT_W'(act_fail) + XEVT_CNT_W'(sync_fail);
       drop_r      <= (act && (d_old || d_mismatch)) || bg;
     end
   end
 
   always_ff @(posedge i_clk) begin
     fail_log_data_r.cause  <= fail_cause;
-    fail_log_data_r.src    <= cs;
+    fail_log_data_r.src    <= cs_r;
     fail_log_data_r.seq    <= req_r.seq;
     fail_log_data_r.sample <= req_r.sample;
     fail_log_data_r.tpos   <= req_r.tpos;

@@ -5,26 +5,25 @@ module msm_xchg_log
     parameter int INPUTS = 4,
     parameter int DEPTH  = 8
 ) (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  logic  [INPUTS-1:0] i_log_valid,
-    input  xlog_t              i_log       [INPUTS],
-    input  logic  [       1:0] i_drops_recv,
-    input  logic               i_drop_head,
-    input  logic  [       1:0] i_fails,
-    output logic               o_log_valid,
-    output xlog_t              o_log,
-    output logic               o_drop,
-    output logic               o_fail
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic  [    INPUTS-1:0] i_log_valid,
+    input  xlog_t                  i_log       [INPUTS],
+    input  logic  [XEVT_CNT_W-1:0] i_drops_recv,
+    input  logic                   i_drop_head,
+    input  logic  [XEVT_CNT_W-1:0] i_fails,
+    output logic                   o_log_valid,
+    output xlog_t                  o_log,
+    output logic  [XEVT_CNT_W-1:0] o_drops,
+    output logic  [XEVT_CNT_W-1:0] o_fails
 );
 
   localparam int PTR_W = $clog2(DEPTH);
   localparam int CNT_W = $clog2(DEPTH + 1);
   localparam int RANK_W = $clog2(INPUTS + 1);
-  localparam int PEND_W = 8;
 
-  // Logs from both sides merge into a short queue that drains one a cycle.
-  // Entries that find the queue full are lost; the counters still see them.
+  // Entries merge into a short queue that drains one a cycle. Only faulty
+  // peers can fill it, and an entry that finds it full is lost.
   xlog_t              mem_r    [ DEPTH];
   logic  [ PTR_W-1:0] rd_ptr_r;
   logic  [ PTR_W-1:0] wr_ptr_r;
@@ -70,39 +69,34 @@ module msm_xchg_log
   assign o_log_valid = pop && i_rst_n;
   assign o_log       = mem_r[rd_ptr_r];
 
-  // drops and failures from several places in one cycle leave one a cycle
-  logic [PEND_W-1:0] drop_pend_r;
-  logic [PEND_W-1:0] fail_pend_r;
-  logic [PEND_W-1:0] drop_sum;
-  logic [PEND_W-1:0] fail_sum;
-
-  assign drop_sum = drop_pend_r + PEND_W'(i_drops_recv) + PEND_W'(i_drop_head);
-  assign fail_sum = fail_pend_r + PEND_W'(i_fails);
+  // event counts
+  logic [XEVT_CNT_W-1:0] drops_r;
+  logic [XEVT_CNT_W-1:0] fails_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      drop_pend_r <= '0;
-      fail_pend_r <= '0;
+      drops_r <= '0;
+      fails_r <= '0;
     end else begin
-      drop_pend_r <= drop_sum - PEND_W'(drop_pend_r != '0);
-      fail_pend_r <= fail_sum - PEND_W'(fail_pend_r != '0);
+      drops_r <= i_drops_recv + XEVT_CNT_W'(i_drop_head);
+      fails_r <= i_fails;
     end
   end
 
-  assign o_drop = drop_pend_r != '0 && i_rst_n;
-  assign o_fail = fail_pend_r != '0 && i_rst_n;
+  assign o_drops = drops_r;
+  assign o_fails = fails_r;
 
 `ifndef SYNTHESIS
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= CNT_W'(DEPTH));
   a_count_pointers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_ptr_r == rd_ptr_r + PTR_W'(count_r));
-  a_drop_pending :
+  a_drops_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    drop_pend_r < PEND_W'(DEPTH) && fail_pend_r < PEND_W'(DEPTH));
+    32'(i_drops_recv) + 32'(i_drop_head) < 2 ** XEVT_CNT_W);
 
   c_log_full :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_log_valid != '0 && accept != i_log_valid);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) accept != i_log_valid);
 `endif
 
 endmodule

@@ -87,7 +87,9 @@ package msm_xchg_pkg;
     logic [NUM_INST-1:0] synced;
   } xstat_t;
 
-  // one-cycle events for the counters
+  // events for the counters; failures and drops are counts, up to 3 a cycle
+  localparam int XEVT_CNT_W = 2;
+
   typedef struct packed {
     logic pkt_sent;
     logic beat_sent;
@@ -96,9 +98,9 @@ package msm_xchg_pkg;
     logic home_wait;
     logic credit_wait;
     logic timeout;
-    logic fail;
+    logic [XEVT_CNT_W-1:0] fail;
     logic sync;
-    logic drop;
+    logic [XEVT_CNT_W-1:0] drop;
   } xevt_t;
 
   typedef enum logic [2:0] {

@@ -10,9 +10,9 @@ module msm_xchg_recv
     input logic i_clk,
     input logic i_rst_n,
 
-    // network side; the network delivers only this instance's beats, and
-    // packets are framed by the header's line count
+    // network side
     input  logic [LINE_W-1:0] s_axis_xchg_tdata,
+    // the network routes by tdest, and packets are framed by their headers
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [INST_W-1:0] s_axis_xchg_tdest,
     input  logic              s_axis_xchg_tlast,
@@ -25,6 +25,9 @@ module msm_xchg_recv
     // failure state of the combine engine
     input logic [NUM_INST-1:0] i_fail_valid,
     input logic [  XSEQ_W-1:0] i_fail_seq  [NUM_INST],
+
+    // starts older than the home's newest request
+    input logic [NUM_INST-1:0] i_started_retire,
 
     // packet whose lines the combine engine is reading
     input logic              i_hold_valid,
@@ -65,17 +68,22 @@ module msm_xchg_recv
     output logic [       INST_W-1:0] o_ret_src,
     output logic [       USED_W-1:0] o_ret_lines,
 
-    output logic        o_cut_log_valid,
-    output xlog_t       o_cut_log,
-    output logic        o_hdr_log_valid,
-    output xlog_t       o_hdr_log,
-    output logic        o_pkt_recv,
-    output logic        o_beat_recv,
-    output logic        o_sync,
-    output logic  [1:0] o_drops
+    output logic                   o_cut_log_valid,
+    output xlog_t                  o_cut_log,
+    output logic                   o_hdr_log_valid,
+    output xlog_t                  o_hdr_log,
+    output logic                   o_pkt_recv,
+    output logic                   o_beat_recv,
+    output logic                   o_sync,
+    output logic  [XEVT_CNT_W-1:0] o_drops
 );
 
   localparam int REM_W = XLINES_W;
+
+  // partition pointers wrap at their width
+  if (PART_LINES != 2 ** PTR_W) begin : g_part_pow2
+    $error("PART_LINES must be a power of two");
+  end
 
   // input register
   logic                  beat_valid_r;
@@ -125,8 +133,8 @@ module msm_xchg_recv
   logic  [NUM_INST-1:0] started_valid_r;
   logic  [  XSEQ_W-1:0] started_seq_r   [NUM_INST];
 
-  // lines committed outside the open packet, checked per source in parallel;
-  // the source and destination fields of a header are not trusted
+  // room and failed job, per source
+  // the header's source and destination fields are not used
   /* verilator lint_off UNUSEDSIGNAL */
   xhdr_t                hdr;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -190,15 +198,13 @@ module msm_xchg_recv
   // a header that cuts a packet is written where the cut packet began
   assign wr_base    = cut_write ? pkt_start_r[src] : wr_ptr_r[src];
 
-  // Lines of a packet that the combine engine still reads stay reserved
-  // across a clear, and writing resumes past them, so new packets of the
-  // source never overwrite a line before it is read.
+  // a packet that the combine engine still reads keeps its lines through a
+  // clear, and writing resumes past them
   assign hold_here  = i_hold_valid && i_hold_src == src;
   assign clear_ptr  = hold_here ? i_hold_end : wr_base;
 
-  // Committed lines: a packet counts once complete, and leaves when
-  // released. Each source decodes its own beat from its own state, to keep
-  // the source select out of the sum.
+  // committed lines, each source decoding its own beat to keep the source
+  // select out of the sum
   logic [USED_W-1:0] base_nxt[NUM_INST];
 
   for (genvar s = 0; s < NUM_INST; s++) begin : g_base
@@ -312,7 +318,7 @@ module msm_xchg_recv
   xlog_t                     over_log_data_r;
   logic                      pkt_recv_r;
   logic                      beat_recv_r;
-  logic  [              1:0] drops_r;
+  logic  [   XEVT_CNT_W-1:0] drops_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -340,7 +346,7 @@ module msm_xchg_recv
       over_log_r  <= part_over;
       pkt_recv_r  <= head_beat || sync_join;
       beat_recv_r <= head_beat || data_beat || sync_join;
-      drops_r     <= 2'(cut_write) + 2'(part_over) + 2'(part_fail);
+      drops_r     <= XEVT_CNT_W'(cut_write) + XEVT_CNT_W'(part_over) + XEVT_CNT_W'(part_fail);
     end
   end
 
@@ -364,17 +370,18 @@ module msm_xchg_recv
     over_log_data_r.tpos   <= hdr.tpos;
   end
 
-  // Job markers land together with the completions written before them, so
-  // the combine engine never sees a newer start ahead of an older packet.
+  // markers land with the completions ahead of them, so a newer start is
+  // never seen before an older packet
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       started_valid_r <= '0;
-    end else if (sync_any_r) begin
-      started_valid_r[event_src_r] <= 1'b0;
-    end else if (marker_r) begin
-      if (!started_valid_r[event_src_r] || seq_older(
+    end else begin
+      started_valid_r <= started_valid_r & ~i_started_retire;
+      if (sync_any_r) begin
+        started_valid_r[event_src_r] <= 1'b0;
+      end else if (marker_r && (!started_valid_r[event_src_r] || seq_older(
               started_seq_r[event_src_r], marker_seq_r
-          )) begin
+          ))) begin
         started_valid_r[event_src_r] <= 1'b1;
       end
     end
@@ -429,6 +436,19 @@ module msm_xchg_recv
     a_open_reserve :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       open_r[s] && open_write_r[s] |-> 32'(open_res_r[s]) > 32'(remain_r[s]));
+    logic              start_valid_q;
+    logic [XSEQ_W-1:0] start_seq_q;
+
+    always_ff @(posedge i_clk) begin
+      start_valid_q <= i_rst_n && started_valid_r[s];
+      start_seq_q   <= started_seq_r[s];
+    end
+
+    a_start_forward :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      started_valid_r[s] && start_valid_q |-> !seq_older(
+        started_seq_r[s], start_seq_q
+    ));
     a_unsynced_quiet :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !synced_r[s] |-> !open_r[s] && base_r[s] == '0 && open_res_r[s] == '0);

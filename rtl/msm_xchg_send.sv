@@ -84,8 +84,7 @@ module msm_xchg_send
   logic                in_pkt_r;
   logic [NUM_INST-1:0] self_hot;
 
-  // the instance number and the peer mask are static, so they are taken
-  // through registers
+  // static inputs, through registers
   logic [  INST_W-1:0] self_r;
   logic [NUM_INST-1:0] peers_r;
 
@@ -123,10 +122,10 @@ module msm_xchg_send
   logic [XLINES_W-1:0] part_lines;
   logic [  USED_W-1:0] part_cost;
 
-  // An answer waits while the combine engine still reads a packet of that
-  // source, whose lines stay reserved across the clear. The source sends
-  // nothing before it has seen the answer, so its new packets find every
-  // line of the partition free.
+  // An answer waits while the combine engine reads a packet of that source,
+  // whose lines stay reserved across the clear. Software starts no job on
+  // the source before it shows the answer, so its new packets find the
+  // whole partition free.
   assign sync_ready = sync_pend_r & ~(i_hold_valid ? NUM_INST'(1) << i_hold_src : '0);
   assign mk_head    = mem_valid && mem.marker;
   assign part_head  = mem_valid && !mem.marker && !in_pkt_r;
@@ -158,8 +157,7 @@ module msm_xchg_send
     end
   end
 
-  // Packets never interleave, so the choice is made only between packets:
-  // sync, then job marker, then credit return, then the partial.
+  // choice between packets: sync, marker, credit return, partial
   logic boundary;
   logic sel_sync;
   logic sel_marker;
@@ -285,8 +283,7 @@ module msm_xchg_send
       if (i_enable && !enable_r) begin
         sync_pend_r <= sync_pend_r | (peers_r & ~self_hot);
       end
-      // one sync at most is pending per peer, so an answer owed before the
-      // enable leaves as that peer's sync
+      // an answer owed before the enable leaves as that peer's sync
       if (i_clear_valid) begin
         sync_pend_r[i_clear_src] <= 1'b1;
       end
