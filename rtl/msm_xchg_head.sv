@@ -250,6 +250,7 @@ module msm_xchg_head
   logic                timed_wait;
   logic                waiting;
   logic                at_limit_r;
+  logic                limit_on_r;
   logic [XLINES_W-1:0] cs_lines;
   logic                cs_empty;
   logic                cs_poison;
@@ -284,7 +285,7 @@ module msm_xchg_head
   end
 
   assign timed_wait = req_active_r && !cons_active_r && empty_part && !f_failreq_r[cs_r]
-      && !f_st_newer_r[cs_r] && f_st_same_r[cs_r] && i_timeout != '0;
+      && !f_st_newer_r[cs_r] && f_st_same_r[cs_r] && limit_on_r;
   assign waiting = req_active_r && !cons_active_r && empty_part && !f_failreq_r[cs_r];
 
   // a decision that answers at once needs room for its beat
@@ -298,11 +299,20 @@ module msm_xchg_head
   assign act      = can_decide && (d_old || d_data || (d_beat && rsp_credit));
   assign act_fail = act && d_fail;
 
-  // wait on a source that has started the job, the count saturating
+  // Wait on a source that has started the job. The count saturates, and it
+  // is compared with the limit less one, so the compare needs no adder.
   logic [XTIMEOUT_W-1:0] wait_count_r;
-  logic [  XTIMEOUT_W:0] wait_next;
+  logic [XTIMEOUT_W-1:0] limit_less_r;
 
-  assign wait_next = {1'b0, wait_count_r} + 1'b1;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      limit_on_r   <= 1'b0;
+      limit_less_r <= '0;
+    end else begin
+      limit_on_r   <= i_timeout != '0;
+      limit_less_r <= i_timeout - 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -312,8 +322,10 @@ module msm_xchg_head
       wait_count_r <= '0;
       at_limit_r   <= 1'b0;
     end else if (fresh_r[cs_r]) begin
-      wait_count_r <= wait_next[XTIMEOUT_W] ? wait_count_r : wait_next[XTIMEOUT_W-1:0];
-      at_limit_r   <= wait_next >= {1'b0, i_timeout};
+      if (wait_count_r != '1) begin
+        wait_count_r <= wait_count_r + 1'b1;
+      end
+      at_limit_r <= wait_count_r >= limit_less_r;
     end
   end
 
