@@ -302,15 +302,18 @@ module msm_xchg_head
   // Wait on a source that has started the job. The count saturates, and it
   // is compared with the limit less one, so the compare needs no adder.
   logic [XTIMEOUT_W-1:0] wait_count_r;
+  logic [XTIMEOUT_W-1:0] limit_r;
   logic [XTIMEOUT_W-1:0] limit_less_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      limit_r      <= '0;
       limit_on_r   <= 1'b0;
       limit_less_r <= '0;
     end else begin
-      limit_on_r   <= i_timeout != '0;
-      limit_less_r <= i_timeout - 1'b1;
+      limit_r      <= i_timeout;
+      limit_on_r   <= limit_r != '0;
+      limit_less_r <= limit_r - 1'b1;
     end
   end
 
