@@ -165,16 +165,28 @@ module msm_xchg_head
   end
 
   // failures and starts older than a newly taken request are retired, so
-  // that neither is read backwards once the sequence numbers wrap
+  // that neither is read backwards once the numbers wrap, starts a cycle
+  // later against the start then held
   logic [NUM_INST-1:0] fail_retire;
   logic [NUM_INST-1:0] start_retire;
+  logic                retire_r;
+  logic [  XSEQ_W-1:0] retire_seq_r;
 
   for (genvar s = 0; s < NUM_INST; s++) begin : g_retire
     assign fail_retire[s]  = seq_older(fail_seq_r[s], req_head.seq);
-    assign start_retire[s] = i_started_valid[s] && seq_older(i_started_seq[s], req_head.seq);
+    assign start_retire[s] = i_started_valid[s] && seq_older(i_started_seq[s], retire_seq_r);
   end
 
-  assign o_started_retire = req_pop ? start_retire : '0;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retire_r <= 1'b0;
+    end else begin
+      retire_r <= req_pop;
+    end
+    retire_seq_r <= req_head.seq;
+  end
+
+  assign o_started_retire = retire_r ? start_retire : '0;
 
   // current source, and the one after it found ahead
   logic [  INST_W-1:0] cs_r;
@@ -299,8 +311,8 @@ module msm_xchg_head
   assign act      = can_decide && (d_old || d_data || (d_beat && rsp_credit));
   assign act_fail = act && d_fail;
 
-  // Wait on a source that has started the job. The count saturates, and it
-  // is compared with the limit less one, so the compare needs no adder.
+  // wait on a source that has started the job, the count saturating and
+  // compared with the limit less one
   logic [XTIMEOUT_W-1:0] wait_count_r;
   logic [XTIMEOUT_W-1:0] limit_r;
   logic [XTIMEOUT_W-1:0] limit_less_r;

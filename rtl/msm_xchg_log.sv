@@ -22,8 +22,8 @@ module msm_xchg_log
   localparam int CNT_W = $clog2(DEPTH + 1);
   localparam int RANK_W = $clog2(INPUTS + 1);
 
-  // Entries merge into a short queue that drains one a cycle. Only faulty
-  // peers can fill it, and an entry that finds it full is lost.
+  // entries merge into a short queue that drains one a cycle, which only
+  // faulty peers can fill, and an entry that finds it full is lost
   xlog_t              mem_r    [ DEPTH];
   logic  [ PTR_W-1:0] rd_ptr_r;
   logic  [ PTR_W-1:0] wr_ptr_r;

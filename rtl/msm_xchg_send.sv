@@ -122,10 +122,10 @@ module msm_xchg_send
   logic [XLINES_W-1:0] part_lines;
   logic [  USED_W-1:0] part_cost;
 
-  // An answer waits while the combine engine reads a packet of that source,
-  // whose lines stay reserved across the clear. Software starts no job on
-  // the source before it shows the answer, so its new packets find the
-  // whole partition free.
+  // an answer waits while the combine engine reads a packet of that source,
+  // whose lines stay reserved across the clear, and software starts no job
+  // on the source before it shows the answer, so its new packets find the
+  // whole partition free
   assign sync_ready = sync_pend_r & ~(i_hold_valid ? NUM_INST'(1) << i_hold_src : '0);
   assign mk_head    = mem_valid && mem.marker;
   assign part_head  = mem_valid && !mem.marker && !in_pkt_r;
