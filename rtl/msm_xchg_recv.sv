@@ -92,9 +92,15 @@ module msm_xchg_recv
   logic   [  LINE_W-1:0] beat_data_r;
   logic   [NUM_INST-1:0] sync_ahead_r;
   xkind_e                in_kind;
+  // only the kind and credit fields are read at the port
+  /* verilator lint_off UNUSEDSIGNAL */
+  xhdr_t                 in_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  in_credit;
 
   assign s_axis_xchg_tready = i_rst_n;
-  assign in_kind            = xkind_e'(s_axis_xchg_tdata[1:0]);
+  assign in_hdr             = xhdr_t'(s_axis_xchg_tdata[XHDR_W-1:0]);
+  assign in_kind            = in_hdr.kind;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -229,6 +235,12 @@ module msm_xchg_recv
 `endif
   end
 
+  // A credit return goes to the sender straight from the port, so that its
+  // lines can be spent in the next cycle. A sync one beat ahead, still in
+  // the decode, already counts.
+  assign in_credit = s_axis_xchg_tvalid && i_rst_n && s_axis_xchg_tuser && in_kind == XK_CREDIT
+      && (synced_r[s_axis_xchg_tid] || (sync_join && src == s_axis_xchg_tid));
+
   // partition and packet state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -298,27 +310,25 @@ module msm_xchg_recv
   end
 
   // write, completion and absorbed headers, one cycle on
-  logic                      wr_valid_r;
-  logic  [   BUF_ADDR_W-1:0] wr_addr_r;
-  logic  [       LINE_W-1:0] wr_data_r;
-  logic                      done_r;
-  logic                      clear_r;
-  logic  [        PTR_W-1:0] clear_ptr_r;
-  logic                      marker_r;
-  logic                      sync_any_r;
-  logic  [       INST_W-1:0] event_src_r;
-  logic  [       XSEQ_W-1:0] marker_seq_r;
-  logic                      credit_r;
-  logic  [XCHG_CREDIT_W-1:0] credit_lines_r;
-  logic                      ret_r;
-  logic  [       USED_W-1:0] ret_lines_r;
-  logic                      cut_log_r;
-  logic                      over_log_r;
-  xlog_t                     cut_log_data_r;
-  xlog_t                     over_log_data_r;
-  logic                      pkt_recv_r;
-  logic                      beat_recv_r;
-  logic  [   XEVT_CNT_W-1:0] drops_r;
+  logic                   wr_valid_r;
+  logic  [BUF_ADDR_W-1:0] wr_addr_r;
+  logic  [    LINE_W-1:0] wr_data_r;
+  logic                   done_r;
+  logic                   clear_r;
+  logic  [     PTR_W-1:0] clear_ptr_r;
+  logic                   marker_r;
+  logic                   sync_any_r;
+  logic  [    INST_W-1:0] event_src_r;
+  logic  [    XSEQ_W-1:0] marker_seq_r;
+  logic                   ret_r;
+  logic  [    USED_W-1:0] ret_lines_r;
+  logic                   cut_log_r;
+  logic                   over_log_r;
+  xlog_t                  cut_log_data_r;
+  xlog_t                  over_log_data_r;
+  logic                   pkt_recv_r;
+  logic                   beat_recv_r;
+  logic  [XEVT_CNT_W-1:0] drops_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -327,7 +337,6 @@ module msm_xchg_recv
       clear_r     <= 1'b0;
       marker_r    <= 1'b0;
       sync_any_r  <= 1'b0;
-      credit_r    <= 1'b0;
       ret_r       <= 1'b0;
       cut_log_r   <= 1'b0;
       over_log_r  <= 1'b0;
@@ -340,7 +349,6 @@ module msm_xchg_recv
       clear_r     <= k_sync;
       marker_r    <= k_marker;
       sync_any_r  <= k_sync || sync_join;
-      credit_r    <= k_credit;
       ret_r       <= part_fail;
       cut_log_r   <= cut_write;
       over_log_r  <= part_over;
@@ -356,7 +364,6 @@ module msm_xchg_recv
     clear_ptr_r            <= clear_ptr;
     event_src_r            <= src;
     marker_seq_r           <= hdr.seq;
-    credit_lines_r         <= hdr.credit;
     ret_lines_r            <= USED_W'(hdr.lines) + 1'b1;
     cut_log_data_r.cause   <= XL_CUT;
     cut_log_data_r.src     <= src;
@@ -407,9 +414,9 @@ module msm_xchg_recv
   assign o_started_valid = started_valid_r;
   assign o_started_seq   = started_seq_r;
   assign o_synced        = synced_r;
-  assign o_credit_valid  = credit_r;
-  assign o_credit_src    = event_src_r;
-  assign o_credit_lines  = credit_lines_r;
+  assign o_credit_valid  = in_credit;
+  assign o_credit_src    = s_axis_xchg_tid;
+  assign o_credit_lines  = in_hdr.credit;
   assign o_ret_valid     = ret_r;
   assign o_ret_src       = event_src_r;
   assign o_ret_lines     = ret_lines_r;
