@@ -17,9 +17,11 @@ module msm_xchg_send
     input  xmem_t i_mem,
     output logic  o_mem_sent,
 
-    // sync from a peer outside the wait
+    // sync from a peer outside the wait, and a source whose packet is read
     input logic              i_clear_valid,
     input logic [INST_W-1:0] i_clear_src,
+    input logic              i_hold_valid,
+    input logic [INST_W-1:0] i_hold_src,
 
     // credit returned by a peer
     input logic                     i_credit_valid,
@@ -82,8 +84,7 @@ module msm_xchg_send
   logic                in_pkt_r;
   logic [NUM_INST-1:0] self_hot;
 
-  // the instance number and the peer mask are static, so they are taken
-  // through registers
+  // static inputs, through registers
   logic [  INST_W-1:0] self_r;
   logic [NUM_INST-1:0] peers_r;
 
@@ -108,6 +109,7 @@ module msm_xchg_send
   logic                port_bag_end;
 
   // candidates at a packet boundary
+  logic [NUM_INST-1:0] sync_ready;
   logic [NUM_INST-1:0] mk_left;
   logic [NUM_INST-1:0] ret_cand;
   logic [NUM_INST-1:0] credit_fits;
@@ -120,6 +122,11 @@ module msm_xchg_send
   logic [XLINES_W-1:0] part_lines;
   logic [  USED_W-1:0] part_cost;
 
+  // an answer waits while the combine engine reads a packet of that source,
+  // whose lines stay reserved across the clear, and software starts no job
+  // on the source before it shows the answer, so its new packets find the
+  // whole partition free
+  assign sync_ready = sync_pend_r & ~(i_hold_valid ? NUM_INST'(1) << i_hold_src : '0);
   assign mk_head    = mem_valid && mem.marker;
   assign part_head  = mem_valid && !mem.marker && !in_pkt_r;
   assign mk_left    = peers_r & synced_to_r & ~self_hot & ~mk_sent_r;
@@ -138,7 +145,7 @@ module msm_xchg_send
     mk_dest   = '0;
     ret_dest  = '0;
     for (int peer = NUM_INST - 1; peer >= 0; peer--) begin
-      if (sync_pend_r[peer]) begin
+      if (sync_ready[peer]) begin
         sync_dest = INST_W'(peer);
       end
       if (mk_left[peer]) begin
@@ -150,8 +157,7 @@ module msm_xchg_send
     end
   end
 
-  // Packets never interleave, so the choice is made only between packets:
-  // sync, then job marker, then credit return, then the partial.
+  // choice between packets: sync, marker, credit return, partial
   logic boundary;
   logic sel_sync;
   logic sel_marker;
@@ -161,7 +167,7 @@ module msm_xchg_send
   logic mk_last;
 
   assign boundary = !in_pkt_r && out_ready;
-  assign sel_sync = boundary && enable_r && sync_pend_r != '0;
+  assign sel_sync = boundary && enable_r && sync_ready != '0;
   assign sel_marker = boundary && !sel_sync && mk_head && mk_left != '0;
   assign sel_ret = boundary && !sel_sync && !sel_marker && ret_cand != '0;
   assign sel_part = boundary && !sel_sync && !mk_head && ret_cand == '0 && part_ok;
@@ -277,8 +283,7 @@ module msm_xchg_send
       if (i_enable && !enable_r) begin
         sync_pend_r <= sync_pend_r | (peers_r & ~self_hot);
       end
-      // one sync at most is pending per peer, so an answer owed before the
-      // enable leaves as that peer's sync
+      // an answer owed before the enable leaves as that peer's sync
       if (i_clear_valid) begin
         sync_pend_r[i_clear_src] <= 1'b1;
       end
