@@ -15,23 +15,23 @@ set io_hold 30
 
 create_clock -name clk -period $clk_period [get_ports i_clk]
 
-# The block's tree clocks the registers of every unit at the same time, so
-# the ports are timed against virtual copies of the clock at the unit's
-# registers, one for setup and one for hold. Until the unit's tree exists
-# they have no latency. The layout's clock tree step then gives the setup copy
-# the tree's mean insertion delay at WC and the hold copy its mean at BC,
-# before it repairs setup and hold. One copy each keeps a path from an input
-# to an output launched and captured at the same time.
-create_clock -name clk_io_setup -period $clk_period
-create_clock -name clk_io_hold -period $clk_period
+# The block's tree clocks the registers of every unit at the same time, at
+# each corner, so a port is timed against the clock at this unit's own
+# registers. Until the unit's tree exists that is the ideal clock. Once it is
+# built the layout refers every port delay to the clock pin of the register
+# nearest the mean insertion delay of the unit's registers, macros left out,
+# so that each corner and each later step, the routed one included, times
+# the ports against the clock that those registers see there. A latency on a
+# virtual clock would hold one value for both corners, and the tree is about
+# twice as long at WC as at BC.
 
 # The reset comes from the block's own input port with no unit before it, so
 # it takes the block's input budget. Its gates close the block's ports in
 # the first cycle of reset, and those gates get the rest of the output budget.
 set reset_max [expr {$clk_period * 0.3}]
 
-set_input_delay -max $io_max -clock clk_io_setup [all_inputs -no_clocks]
-set_input_delay -max $reset_max -clock clk_io_setup [get_ports i_rst_n]
-set_input_delay -min $io_hold -clock clk_io_hold -add_delay [all_inputs -no_clocks]
-set_output_delay -max $io_max -clock clk_io_setup [all_outputs]
-set_output_delay -min [expr {-$io_hold}] -clock clk_io_hold -add_delay [all_outputs]
+set_input_delay -max $io_max -clock clk [all_inputs -no_clocks]
+set_input_delay -max $reset_max -clock clk [get_ports i_rst_n]
+set_input_delay -min $io_hold -clock clk -add_delay [all_inputs -no_clocks]
+set_output_delay -max $io_max -clock clk [all_outputs]
+set_output_delay -min [expr {-$io_hold}] -clock clk -add_delay [all_outputs]

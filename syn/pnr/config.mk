@@ -33,9 +33,9 @@ export MACRO_PLACE_HALO       = 2 2
 export HOLD_SLACK_MARGIN = 15
 
 # The flow's repair after the clock tree is replaced by the hook, which first
-# gives the port clock the insertion delay of the tree as built. Setup and
-# hold are repaired there and again on the parasitics of the global route,
-# which the final timing then checks.
+# refers the port delays to the clock at a register of the tree as built.
+# Setup and hold are repaired there and again on the parasitics of the global
+# route, and the final timing checks the ports against the routed clock.
 export SKIP_CTS_REPAIR_TIMING  = 1
 export POST_CTS_TCL            = $(PNR_CONFIG_DIR)/cts_hook.tcl
 export SKIP_INCREMENTAL_REPAIR = 0

@@ -72,25 +72,116 @@ proc write_layout_summary {stage} {
   }
 }
 
-# insertion delay at registers and macros, for the rising edge at the pin,
-# which every register and macro of the design samples on
-proc tree_insertion {corner block_clock} {
-  with_output_to_variable latency_report {
-    report_clock_latency -scenes $corner -clock [get_clocks $block_clock] -digits 3
-  }
-  set early {}
-  set late {}
-  set edge {}
-  foreach line [split $latency_report "\n"] {
-    if {[regexp {^(rise|fall) -> (rise|fall)$} $line -> source_edge pin_edge]} {
-      set edge $pin_edge
-    } elseif {$edge eq "rise" && [regexp {^\s*(-?[0-9.]+)\s+(-?[0-9.]+) latency$} $line -> min max]} {
-      lappend early $min
-      lappend late $max
+# Clock pins of the registers, and of the macros apart, each with the arrival
+# of the rising edge, which every register and macro samples on: the late one
+# at WC and the early one at BC.
+proc clock_sink_arrivals {} {
+  set registers {}
+  set macros {}
+  foreach pin [all_registers -clock_pins] {
+    set arrival [list $pin [get_property $pin arrival_max_rise] [get_property $pin arrival_min_rise]]
+    if {[[[[sta::sta_to_db_pin $pin] getInst] getMaster] isBlock]} {
+      lappend macros $arrival
+    } else {
+      lappend registers $arrival
     }
   }
-  if {![llength $early]} {
-    error "no clock latency at the registers in:\n$latency_report"
+  if {![llength $registers]} {
+    error "no register clock pins"
   }
-  return [list [tcl::mathfunc::min {*}$early] [tcl::mathfunc::max {*}$late]]
+  return [list $registers $macros]
+}
+
+# count, then least, mean and most arrival at WC, then the same at BC
+proc arrival_range {arrivals} {
+  set range [list [llength $arrivals]]
+  foreach index {1 2} {
+    set times [lmap arrival $arrivals {lindex $arrival $index}]
+    lappend range [tcl::mathfunc::min {*}$times] [expr {[tcl::mathop::+ {*}$times] / [llength $times]}] \
+      [tcl::mathfunc::max {*}$times]
+  }
+  return $range
+}
+
+# the register whose clock arrives nearest the registers' mean at both corners
+proc mean_register {registers} {
+  lassign [arrival_range $registers] count - late_mean - - early_mean
+  set best inf
+  foreach arrival $registers {
+    lassign $arrival pin late early
+    set distance [expr {abs($late - $late_mean) / $late_mean + abs($early - $early_mean) / $early_mean}]
+    if {$distance < $best} {
+      set best $distance
+      set nearest $pin
+    }
+  }
+  return $nearest
+}
+
+# the port delays as write_sdc gives them
+proc port_delay_commands {} {
+  set sdc_file [file join $::env(RESULTS_DIR) port_delays.sdc]
+  write_sdc $sdc_file
+  set channel [open $sdc_file r]
+  set lines [split [read $channel] "\n"]
+  close $channel
+  file delete $sdc_file
+  return [lsearch -all -inline -regexp $lines {^set_(input|output)_delay }]
+}
+
+# Every port delay on the clock is set again at the same value, counted from
+# the clock at the reference pin.
+proc refer_port_delays {clock reference} {
+  set clock_option "-clock \\\[get_clocks \\{?$clock\\}?\\\]"
+  set reference_option "-clock \[get_clocks {$clock}\] -reference_pin \[get_pins {[get_full_name $reference]}\]"
+  set reference_option [string map {\\ \\\\ & \\&} $reference_option]
+  set commands {}
+  foreach command [port_delay_commands] {
+    if {[string match {*-reference_pin*} $command] || ![regsub -- $clock_option $command $reference_option command]} {
+      error "port delay not on clock $clock alone: $command"
+    }
+    lappend commands $command
+  }
+  if {![llength $commands]} {
+    error "no port delays on clock $clock"
+  }
+  unset_input_delay -clock [get_clocks $clock] [all_inputs -no_clocks]
+  unset_output_delay -clock [get_clocks $clock] [all_outputs]
+  foreach command $commands {
+    eval $command
+  }
+  return [llength $commands]
+}
+
+# Insertion delay of the registers and of the macros, and the clock at the
+# reference pin of the port delays, which must be the same for every port.
+proc write_port_clock_report {stage} {
+  lassign [clock_sink_arrivals] registers macros
+  set references {}
+  set unreferred 0
+  foreach command [port_delay_commands] {
+    if {[regexp {\-reference_pin \[get_pins \{([^\}]+)\}\]} $command -> name]} {
+      dict incr references $name
+    } else {
+      incr unreferred
+    }
+  }
+  if {[dict size $references] != 1 || $unreferred} {
+    error "port delays refer to [dict size $references] pins, $unreferred to none"
+  }
+  set name [lindex [dict keys $references] 0]
+  set reference [get_pins $name]
+
+  set channel [open [file join $::env(REPORTS_DIR) ${stage}_port_clock.rpt] w]
+  foreach {kind arrivals} [list registers $registers macros $macros] {
+    if {[llength $arrivals]} {
+      lassign [arrival_range $arrivals] count late_min late_mean late_max early_min early_mean early_max
+      puts $channel [format "%s %d: WC %.1f to %.1f ps, mean %.1f; BC %.1f to %.1f ps, mean %.1f" \
+        $kind $count $late_min $late_max $late_mean $early_min $early_max $early_mean]
+    }
+  }
+  puts $channel [format "port reference %s: WC %.1f ps, BC %.1f ps, %d port delays" [get_full_name $reference] \
+    [get_property $reference arrival_max_rise] [get_property $reference arrival_min_rise] \
+    [dict get $references $name]]
+  close $channel
 }
