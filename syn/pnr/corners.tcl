@@ -130,15 +130,16 @@ proc port_delay_commands {} {
 }
 
 # Every port delay on the clock is set again at the same value, counted from
-# the clock at the reference pin.
+# the clock at the reference pin in place of any reference it had.
 proc refer_port_delays {clock reference} {
   set clock_option "-clock \\\[get_clocks \\{?$clock\\}?\\\]"
-  set reference_option "-clock \[get_clocks {$clock}\] -reference_pin \[get_pins {[get_full_name $reference]}\]"
+  set reference_option "-reference_pin \[get_pins {[get_full_name $reference]}\]"
   set reference_option [string map {\\ \\\\ & \\&} $reference_option]
   set commands {}
   foreach command [port_delay_commands] {
-    if {[string match {*-reference_pin*} $command] || ![regsub -- $clock_option $command $reference_option command]} {
-      error "port delay not on clock $clock alone: $command"
+    regsub -- {-reference_pin \[get_pins \{[^\}]+\}\] } $command {} command
+    if {![regsub -- $clock_option $command "& $reference_option" command]} {
+      error "port delay not on clock $clock: $command"
     }
     lappend commands $command
   }
@@ -153,10 +154,8 @@ proc refer_port_delays {clock reference} {
   return [llength $commands]
 }
 
-# Insertion delay of the registers and of the macros, and the clock at the
-# reference pin of the port delays, which must be the same for every port.
-proc write_port_clock_report {stage} {
-  lassign [clock_sink_arrivals] registers macros
+# the one reference pin of every port delay, and the number of delays
+proc port_reference {} {
   set references {}
   set unreferred 0
   foreach command [port_delay_commands] {
@@ -170,7 +169,15 @@ proc write_port_clock_report {stage} {
     error "port delays refer to [dict size $references] pins, $unreferred to none"
   }
   set name [lindex [dict keys $references] 0]
-  set reference [get_pins $name]
+  return [list [get_pins $name] [dict get $references $name]]
+}
+
+# Insertion delay of the registers and of the macros, the clock at the port
+# delays' reference pin and at an earlier one where given, and the worst
+# paths of the macros.
+proc write_port_clock_report {stage {earlier {}}} {
+  lassign [clock_sink_arrivals] registers macros
+  set reference [lindex [port_reference] 0]
 
   set channel [open [file join $::env(REPORTS_DIR) ${stage}_port_clock.rpt] w]
   foreach {kind arrivals} [list registers $registers macros $macros] {
@@ -180,8 +187,32 @@ proc write_port_clock_report {stage} {
         $kind $count $late_min $late_max $late_mean $early_min $early_max $early_mean]
     }
   }
-  puts $channel [format "port reference %s: WC %.1f ps, BC %.1f ps, %d port delays" [get_full_name $reference] \
-    [get_property $reference arrival_max_rise] [get_property $reference arrival_min_rise] \
-    [dict get $references $name]]
+  foreach {kind pin} [list "port reference" $reference "earlier port reference" $earlier] {
+    if {$pin ne ""} {
+      puts $channel [format "%s %s: WC %.1f ps, BC %.1f ps" $kind [get_full_name $pin] \
+        [get_property $pin arrival_max_rise] [get_property $pin arrival_min_rise]]
+    }
+  }
+
+  # worst paths that the macros launch and capture, whose clocks the tree
+  # does not balance against the registers'
+  if {[llength $macros]} {
+    set macro_data {}
+    foreach pin [all_registers -data_pins] {
+      if {[[[[sta::sta_to_db_pin $pin] getInst] getMaster] isBlock]} {
+        lappend macro_data $pin
+      }
+    }
+    foreach {direction pins} [list from [lmap arrival $macros {lindex $arrival 0}] to $macro_data] {
+      foreach {check corner delay} {setup WC max hold BC min setup BC max hold WC min} {
+        set paths [find_timing_paths -$direction $pins -path_delay $delay -scenes $corner -group_path_count 1]
+        foreach path $paths {
+          puts $channel [format "%s macros %s %s %.1f ps, %s to %s" $direction $check $corner \
+            [get_property $path slack] [get_full_name [get_property $path startpoint]] \
+            [get_full_name [get_property $path endpoint]]]
+        }
+      }
+    }
+  }
   close $channel
 }
