@@ -51,7 +51,7 @@ LINT_RUNS := verilator-full verilator-reduced slang-full slang-reduced
 
 .PHONY: $(addprefix lint-,$(LINT_RUNS))
 
-lint: $(addprefix lint-,$(LINT_RUNS))
+lint: $(addprefix lint-,$(LINT_RUNS)) xchg-lint
 
 lint-verilator-full lint-slang-full: LINT_BUILD = $(BUILD_FULL)
 lint-verilator-reduced lint-slang-reduced: LINT_BUILD = $(BUILD_REDUCED)
@@ -64,7 +64,7 @@ lint-slang-full lint-slang-reduced:
 
 TEST_TARGETS := regs-check fpu-test fpu-opt-test fp8-unpack-test pool-check-selftest pnr-report-selftest test-landing onchip-test sched-test \
 	rde-test reducer-test fe-test optim-test regs-test dv-model-test dv-test dv-test-reduced dv-pool-check \
-	grad-check-selftest dv-grad-check test-sim
+	grad-check-selftest dv-grad-check test-sim xchg-test
 
 test: $(TEST_TARGETS)
 
@@ -86,6 +86,7 @@ include dv/unit/fe/fe.mk
 include dv/unit/optim/optim.mk
 include dv/unit/regs/regs.mk
 include dv/unit/xchg/xchg.mk
+include dv/unit/xchg/xchg_rtl.mk
 include dv/tests/fpu/fpu.mk
 include dv/mutants/mutants.mk
 include dv/py/py.mk
