@@ -628,9 +628,9 @@ The figures below are from ``make coverage COV_JOBS=4`` on the final RTL,
 top-level runs at the reduced size (the FP8 tests among them) and every unit
 testbench, the reducer's with its FP8 rows. Every unit testbench run and
 every top-level run passed except the three tier-full runs named above. On
-the machine, shared with layout and soak runs, the run took 27 minutes
-(1,608 s), reusing the unit builds of a run 40 minutes earlier on the same
-RTL less the top's FP8 cover properties.
+the machine, shared with layout and soak runs, the run took 45 minutes
+(2,691 s) from an empty build folder. The exchange unit, which the block
+does not yet contain, is not in the run.
 
 .. list-table::
    :header-rows: 1
@@ -640,11 +640,11 @@ RTL less the top's FP8 cover properties.
      - Target
      - Result
      - Make target
-   * - lines of ``rtl/``, top level at reduced size and unit testbenches
+   * - lines of the block's RTL, top level at reduced size and unit testbenches
      - 90%
      - 100.0% (4,468 of 4,468)
      - ``make coverage``
-   * - branches of ``rtl/``, same runs
+   * - branches of the block's RTL, same runs
      - 90%
      - 100.0% (1,823 of 1,823)
      - ``make coverage``
@@ -653,10 +653,11 @@ RTL less the top's FP8 cover properties.
      - 79 of 79
      - ``make coverage``
 
-Every file is at 100.0% of its lines and branches. Seven files have no line
+Every file is at 100.0% of its lines and branches. Ten files have no line
 or branch point, because they hold only declarations, continuous
-assignments and instances: the two packages, ``msm_fe_bwd``, ``msm_regs``,
-``msm_landing_span``, ``msm_onchip_enc`` and ``msm_onchip_dec``.
+assignments and instances: the three packages (the exchange unit's among
+them), ``msm_fe_bwd``, ``msm_fe_fwd``, ``msm_regs``, ``msm_landing_span``,
+``msm_onchip_enc``, ``msm_onchip_dec`` and ``msm_fp32_operand``.
 
 Exclusions
 ----------
