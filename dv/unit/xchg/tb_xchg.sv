@@ -74,6 +74,7 @@ module tb_xchg;
 
   // a packet in a home's partition
   typedef struct {
+    int  uid;
     int  seq;
     int  sample;
     int  tpos;
@@ -100,7 +101,7 @@ module tb_xchg;
 
   typedef struct {
     int cause;
-    int alt_cause;
+    int alt_causes;
     int src;
     int seq;
     bit seq_known;
@@ -313,6 +314,8 @@ module tb_xchg;
   int rsp_answer[SLOTS];
   int rsp_lines[SLOTS];
   int rsp_base[SLOTS];
+  int rsp_uid[SLOTS];
+  int next_uid;
   int rsp_since[SLOTS];
   bit rsp_pending_prev[SLOTS];
   xrsp_t rsp_prev[SLOTS];
@@ -650,10 +653,10 @@ module tb_xchg;
   // receive side: the home model follows every beat accepted at s_axis
 
   task automatic add_log(int d, int cause, int src, int seq, bit seq_known, int sample, int tpos, bit pos_known,
-                         int alt_cause = C_NONE);
+                         int alt_causes = 0);
     logrec_t l;
     l.cause = cause;
-    l.alt_cause = alt_cause;
+    l.alt_causes = alt_causes;
     l.src = src;
     l.seq = seq & 16'hffff;
     l.seq_known = seq_known;
@@ -662,7 +665,7 @@ module tb_xchg;
     l.pos_known = pos_known;
     l.at = cycle;
     foreach (seen_logs[d][i]) begin
-      if ((seen_logs[d][i].cause == cause || seen_logs[d][i].cause == alt_cause) && seen_logs[d][i].src == src
+      if (((1 << seen_logs[d][i].cause) & ((1 << cause) | alt_causes)) != 0 && seen_logs[d][i].src == src
           && (!seq_known || seen_logs[d][i].seq == l.seq)) begin
         check_log_fields(d, l, seen_logs[d][i]);
         seen_logs[d].delete(i);
@@ -797,6 +800,7 @@ module tb_xchg;
           rx_mode[d][s] = RX_OVERFLOW;
         end else begin
           record_t r;
+          r.uid = next_uid++;
           if (need > free_low) fail($sformatf("slot %0d: packet from slot %0d of %0d lines may or may not fit (tb)", d, s, need));
           r.seq = h_seq(w);
           r.sample = h_sample(w);
@@ -875,12 +879,12 @@ module tb_xchg;
     end
   endtask
 
-  task automatic new_failure(int d, int s, int cause, request_t r, int alt_cause = C_NONE);
+  task automatic new_failure(int d, int s, int cause, request_t r, int alt_causes = 0);
     x_failures[d]++;
     if (cause == C_TIMEOUT) x_timeouts[d]++;
     failed_valid[d][s] = 1'b1;
     failed_seq[d][s] = r.seq & 16'hffff;
-    add_log(d, cause, id_of[s], r.seq, 1'b1, r.sample, r.tpos, 1'b1, alt_cause);
+    add_log(d, cause, id_of[s], r.seq, 1'b1, r.sample, r.tpos, 1'b1, alt_causes);
   endtask
 
   // A packet of the request's job that completed after a newer job's marker: only
@@ -945,17 +949,17 @@ module tb_xchg;
       // Packets that were older than the current job at some time may have gone
       // to the background drain, any number of them from the head. With fewer
       // drained, a stale packet of the request's job can be the head and mismatch.
-      alt = C_NONE;
+      // alt holds the other causes that the unit's log entry may then give.
+      alt = 0;
       if (answer == A_FAIL) begin
         for (int i = 0; i < part[d][s].size() && part[d][s][i].complete && part[d][s][i].stale; i++)
-          if (part[d][s][i].seq == (r.seq & 16'hffff) && !fits_bag(part[d][s][i], r)) alt = C_MISMATCH;
+          if (part[d][s][i].seq == (r.seq & 16'hffff) && !fits_bag(part[d][s][i], r)) alt |= 1 << C_MISMATCH;
         while (part[d][s].size() != 0 && part[d][s][0].complete && part[d][s][0].stale) drop_record(d, s, 0);
       end
       decide(d, s, decision, cause);
-      if (decision == D_CONSUME && answer == A_FAIL && alt == C_MISMATCH) begin
+      if (decision == D_CONSUME && answer == A_FAIL && alt[C_MISMATCH]) begin
         decision = D_FAIL;
         cause = C_MISMATCH;
-        alt = C_NONE;
       end
       timed_out = answer == A_FAIL && timeout_cfg[d] != 0 && rsp_since[d] - wait_start(d, s) >= timeout_cfg[d] - 1;
       if (trace)
@@ -979,7 +983,7 @@ module tb_xchg;
             o.cause = C_TIMEOUT;
           end else if (answer == A_FAIL && after_newer(d, s, h, r)) begin
             drop_record(d, s, 0);
-            new_failure(d, s, C_NEWER, r);
+            new_failure(d, s, C_NEWER, r, alt);
             o.cause = C_NEWER;
           end else begin
             int want;
@@ -989,6 +993,7 @@ module tb_xchg;
                              d, r.job, r.sample, r.tpos, src_id, answer, want));
             rsp_lines[d] = want == A_DATA ? h.lines : 1;
             rsp_base[d] = h.base;
+            rsp_uid[d] = h.uid;
           end
         end
         D_FAIL: begin
@@ -997,7 +1002,7 @@ module tb_xchg;
                            d, r.job, r.sample, r.tpos, src_id, answer, cause));
           end else if (cause != C_NONE) begin
             if (cause == C_MISMATCH && part[d][s].size() != 0 && part[d][s][0].seq == (r.seq & 16'hffff)) begin
-              if (alt == C_NONE && after_newer(d, s, part[d][s][0], r)) alt = C_NEWER;
+              if (after_newer(d, s, part[d][s][0], r)) alt |= 1 << C_NEWER;
               drop_record(d, s, 0);
             end
             new_failure(d, s, cause, r, alt);
@@ -1032,7 +1037,7 @@ module tb_xchg;
     end
 
     if (rsp_answer[d] == A_DATA && answer == A_DATA && rsp_beat[d] < rsp_lines[d]
-        && part[d][s].size() != 0 && !same_line(b.data, pool[rsp_base[d]+rsp_beat[d]], meaningful(r.dim, rsp_beat[d])))
+        && !same_line(b.data, pool[rsp_base[d]+rsp_beat[d]], meaningful(r.dim, rsp_beat[d])))
       fail($sformatf("slot %0d job %0d sample %0d tpos %0d source %0d line %0d data differs", d, r.job, r.sample, r.tpos,
                      src_id, rsp_beat[d]));
     if (b.last != (rsp_beat[d] == rsp_lines[d] - 1))
@@ -1042,7 +1047,7 @@ module tb_xchg;
     rsp_beat[d]++;
     rsp_last_beat[d] = cycle;
     if (b.last || rsp_beat[d] >= rsp_lines[d]) begin
-      if (rsp_answer[d] != A_FAIL && part[d][s].size() != 0) part[d][s].delete(0);
+      if (rsp_answer[d] != A_FAIL && part[d][s].size() != 0 && part[d][s][0].uid == rsp_uid[d]) part[d][s].delete(0);
       rsp_beat[d] = 0;
       rsp_src_index[d]++;
       rsp_prev_done[d] = cycle;
@@ -1065,14 +1070,14 @@ module tb_xchg;
     logrec_t l;
     if (!log_valid[d]) return;
     l.cause = int'(log_rec[d].cause);
-    l.alt_cause = C_NONE;
+    l.alt_causes = 0;
     l.src = int'(log_rec[d].src);
     l.seq = int'(log_rec[d].seq);
     l.sample = int'(log_rec[d].sample);
     l.tpos = int'(log_rec[d].tpos);
     l.at = cycle;
     foreach (exp_logs[d][i]) begin
-      if ((exp_logs[d][i].cause == l.cause || exp_logs[d][i].alt_cause == l.cause) && exp_logs[d][i].src == l.src
+      if (((1 << l.cause) & ((1 << exp_logs[d][i].cause) | exp_logs[d][i].alt_causes)) != 0 && exp_logs[d][i].src == l.src
           && (!exp_logs[d][i].seq_known || exp_logs[d][i].seq == l.seq)) begin
         check_log_fields(d, exp_logs[d][i], l);
         exp_logs[d].delete(i);
@@ -1094,9 +1099,9 @@ module tb_xchg;
                cycle, d, bag_order[d].size(), bag_order[d].size() ? items[d][bag_order[d][0]].dest : -1,
                bag_order[d].size() ? credit[d][items[d][bag_order[d][0]].dest] : -1, m_tvalid[d]);
     if (evt[d].timeout) e_timeouts[d]++;
-    if (evt[d].fail) e_failures[d]++;
+    e_failures[d] += int'(evt[d].fail);
     if (evt[d].sync) e_syncs[d]++;
-    if (evt[d].drop) e_drops[d]++;
+    e_drops[d] += int'(evt[d].drop);
     if (evt[d].home_wait && cycle - req_busy_at[d] > 2)
       fail($sformatf("slot %0d home wait event with no combine request", d));
     // the partial waiting at the head of the member stream must have lacked credit lately
@@ -1349,11 +1354,18 @@ module tb_xchg;
 
   // drivers: the merger of each instance, the network and the registers
 
+  // host software queues a job with sharded tables only once the instance shows
+  // every peer synced
+  function automatic bit all_peers_synced(int s);
+    for (int d = 0; d < SLOTS; d++) if (active[d] && d != s && !synced_at[s][d]) return 1'b0;
+    return 1'b1;
+  endfunction
+
   task automatic drive_mem(int s);
     item_t it;
     xmem_t m;
     if (mem_valid[s] && !mem_ready[s] && rst_n[s]) return;
-    if (rst_req[s] || item_pos[s] >= items[s].size() || (item_stop[s] >= 0 && item_pos[s] >= item_stop[s])
+    if (rst_req[s] || !all_peers_synced(s) || item_pos[s] >= items[s].size() || (item_stop[s] >= 0 && item_pos[s] >= item_stop[s])
         || $urandom_range(0, 99) >= p_item[s]) begin
       mem_valid[s] <= 1'b0;
       return;
@@ -1384,7 +1396,7 @@ module tb_xchg;
     request_t r;
     xreq_t x;
     if (req_valid[d] && !req_ready[d] && rst_n[d]) return;
-    if (rst_req[d] || req_pos[d] >= requests[d].size() || (req_stop[d] >= 0 && req_pos[d] >= req_stop[d])
+    if (rst_req[d] || !all_peers_synced(d) || req_pos[d] >= requests[d].size() || (req_stop[d] >= 0 && req_pos[d] >= req_stop[d])
         || $urandom_range(0, 99) >= p_req[d]) begin
       req_valid[d] <= 1'b0;
       return;
@@ -1861,6 +1873,7 @@ module tb_xchg;
     total_fail_answers = 0;
     total_pkts = 0;
     first_cycle_beats = 0;
+    next_uid = 0;
     rate_first = 0;
     rate_check = 1'b0;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));

@@ -404,7 +404,7 @@
     repeat (3000) @(negedge clk);
     if (!(status[a].home_wait && int'(status[a].wait_src) == id_of[r])) fail("home a is not waiting on the stopped member");
 
-    // reset r alone; it restarts at job 1 with enable and traffic in its first cycle
+    // reset r alone; enabled in its first cycle, it restarts at job 1 once its peers have answered
     rst_req[r] = 1'b1;
     repeat (8) @(negedge clk);
     item_pos[r] = find_marker(r, 1);
@@ -412,8 +412,6 @@
     req_stop[r] = -1;
     item_stop[r] = -1;
     cut_item[r] = -1;
-    p_item[r] = 100;
-    p_req[r] = 100;
     rst_req[r] = 1'b0;
     enable_req[r] = 1'b1;
     item_xfer[r] = 0;
@@ -428,8 +426,6 @@
     if (!answered_both) fail("the peers did not answer the sync of the reset instance");
     item_stop[a] = -1;
     item_stop[b] = -1;
-    p_item[r] = 80;
-    p_req[r] = 80;
 
     wait_quiet(100000);
     check_quiet();
@@ -468,16 +464,18 @@
     end
     if (!ready) fail("no partial and credit return in flight together");
 
+    // the reset lasts until the network offers a beat to some instance
     rst_req = '{default: 1'b1};
+    p_svalid = 100;
+    start = cycle;
     repeat (6) @(negedge clk);
+    while (!(pres_valid[0] || pres_valid[1] || pres_valid[2]) && cycle - start < 400) @(negedge clk);
     first_cycle_beats = 0;
     for (int s = 0; s < SLOTS; s++) begin
       if (!active[s]) continue;
       item_pos[s] = 0;
       req_pos[s] = 0;
       item_xfer[s] = 0;
-      p_item[s] = 100;
-      p_req[s] = 100;
       outcomes[s].delete();
       rst_req[s] = 1'b0;
       enable_req[s] = 1'b1;
@@ -485,7 +483,6 @@
     repeat (2) @(negedge clk);
     // the network held beats for every instance through the reset
     if (first_cycle_beats == 0) fail("no beat taken in the first cycle after reset");
-    randomize_rates(60);
 
     finish_clean(0, n_jobs - 1);
     for (int s = 0; s < SLOTS; s++) begin
