@@ -69,26 +69,30 @@ for software is `sw/msm_regs.h`, generated from `sw/msm_regs.json` by
 
 ## Status
 
-Release 2.0 (commit 9af735b, `ID` 0x4D534D02, the training backward path on
-release 1.0) is the last release stated. This code adds the E4M3 and E5M2
-row formats, whose map entry makes `ID` read 0x4D534D03 as the specification
-gives. Every check of release 2.0 and of the FP8 closure ran on the final
-RTL (synthesis, the netlist runs, performance and the seed sweep before the
-top's FP8 cover properties were added, which only simulation reads). All
-passed but one: the layouts of the front end and the on-chip tier
-miss hold at the fast corner by 2.2 and 8.9 ps at an output port, after
-three layouts of each (see the known issues). The next release is therefore
-not stated. No known fault corrupts data or hangs the block.
+Release 3.0 (`ID` 0x4D534D03) is stated on this code: the E4M3 and E5M2 row
+formats on release 2.0 (commit 9af735b, `ID` 0x4D534D02, the training
+backward path on release 1.0). Every check of release 2.0 and of the FP8
+formats ran on the final RTL of the block and passed, the unit layouts among
+them, whose ports are now timed against the clock at each unit's own
+registers (see Measured results, Layout). No known fault corrupts data or
+hangs the block.
+
+The exchange of pooled partials between instances is specified (the
+interface specification, Exchange between instances) and its unit,
+`msm_xchg`, is built and passes its own testbench, in which groups of two,
+three and eight instances of the unit are joined by a network model. The
+unit is not yet part of `msm_top`, which has no exchange ports, and the
+release does not include it (see the known issues).
 
 | check | target | final RTL | make target |
 | --- | --- | --- | --- |
-| lint, elaboration, unit and top-level tests, proofs, every mutant row | pass from a clean clone, aim 30 minutes on 8 cores | passed in 40 minutes 55 seconds; 97 mutant rows, 0 open | `make ci` (`.ci/run`) |
+| lint, elaboration, unit and top-level tests, proofs, every mutant row | pass from a clean clone, aim 30 minutes on 8 cores | passed in 81 minutes 53 seconds; 97 mutant rows, 0 open | `make ci` (`.ci/run`) |
 | performance at 400-cycle latency, seeds 1 to 3, forward and backward | bus >= 85%, >= 0.9 rows per cycle, wait <= 10% | every target met: forward bus 95.2% at worst, 0.928 rows per cycle, wait 4.5% at worst; backward bus 87.7% at worst | `make perf` |
-| line and branch coverage of `rtl/`, cover properties | 90%, all | 100.0%, 100.0% and 79 of 79, among them every FP8 encoding class on each path | `make coverage` |
-| full-size synthesis at 450 MHz, slow corner | no negative slack | +55.7 ps by the layout estimate | `make synth` |
-| unit-by-unit layout at the reduced size | routed, no violation, slack met at WC and BC, equal to the RTL | 10 of 12 units met; every unit routed without violation and equal to its RTL; the front end misses hold at BC by 2.2 ps and the on-chip tier by 8.9 ps | `make pnr` |
+| line and branch coverage of the block's RTL, cover properties | 90%, all | 100.0%, 100.0% and 79 of 79, among them every FP8 encoding class on each path | `make coverage` |
+| full-size synthesis at 450 MHz, slow corner | no negative slack | +98.4 ps by the layout estimate | `make synth` |
+| unit-by-unit layout at the reduced size | routed, no violation, slack met at WC and BC, equal to the RTL | all 12 units met, the smallest hold slack +8.5 ps at BC (optimizer) | `make pnr` |
 | netlist simulation of the whole reduced block | reset check, `bf16_single_table`, a backward test and an FP8 test pass, planted faults caught | all pass (`fp8_mixed_formats` is the FP8 test), 5 of 5 faults caught | `make pnr-gatesim`, `make pnr-gatesim-fault` |
-| seed sweep at both sizes | every run passes | 540 runs (seeds 3000 to 3029), none failed | `make soak` |
+| seed sweep at both sizes | every run passes | 540 runs (seeds 4000 to 4029), none failed | `make soak` |
 
 ## Layout
 
@@ -110,7 +114,7 @@ make test        # unit, lane and top-level tests, directed and random, fixed se
 make mutants     # the planted test bugs of dv/mutants, each in a copy of the design
 make prove       # SymbiYosys proofs of the landing buffer, read and write ID pools, merger and optimizer staging
 make perf        # the performance runs of the requirements on three seeds
-make coverage    # line and branch coverage of rtl/ and the cover properties
+make coverage    # line and branch coverage of the block's RTL and the cover properties
 make synth       # full-size synthesis and timing at 450 MHz
 make pnr         # layout of every unit at the reduced size, its equivalence, and netlist simulation
 make ci          # lint, elab, test, prove and mutants: the test command of CI
@@ -125,7 +129,10 @@ counts of rows killed, proved equivalent, waived and open. Each mutant copy is
 deleted when its row ends, and its log kept in `build/mut/logs`. The tests need
 Verilator 5.052, slang and SymbiYosys; the tools of each step and their
 versions are listed in `tools/README.rst`. `make test` includes the top-level
-tests in the event-driven simulator as well as in Verilator.
+tests in the event-driven simulator as well as in Verilator, and the exchange
+unit's testbench (`make xchg-test`: groups of two, three and eight units
+joined by a network model, random and directed runs), whose unit `make lint`
+also lints alone (`make xchg-lint`).
 
 Outside CI, and run by their own targets: the performance runs on seeds 2
 and 3 (`make perf`; CI runs seed 1 inside `make test`), line and branch
@@ -140,15 +147,14 @@ reduced credit pool and its planted fault (`make prove-landing-drain`,
 Mutants m51 and m59 have no target that kills them; they run in CI as
 waived rows (see the known issues). `make soak` runs the random tests on many seeds with
 drawn memory, sink and register settings at both sizes (see `dv/README.rst`).
-A clean `.ci/run` from a fresh clone of the code (commit b3439cb; later
-commits change documents and move the FP8 table loader of two testbenches
-into one include, after which `fp8-unpack-test` and `reducer-test` passed
-again), with an empty HOME and nothing else
-running, passed in 40 minutes 55 seconds on the 8-core machine with one job
-per core. The whole mutant table ran once the tests and the proofs had
-passed, and its longest rows were the two waived ones, which run every
-top-level test (17 minutes each). It printed 86 killed, 9 proved
-equivalent, 2 waived and 0 open of 97 rows.
+A clean `.ci/run` from a fresh clone of the code (commit 0377f51; later
+commits change documents and the exchange unit's testbench, whose 23 runs
+passed again on the final code), with an empty HOME, passed in 81 minutes 53
+seconds on the 8-core machine with one job per core, while the exchange
+unit's testbench was also built and run at times. The whole mutant table ran
+once the tests and the proofs had passed, and its longest rows were those
+that run every top-level test in the event-driven simulator. It printed 86
+killed, 9 proved equivalent, 2 waived and 0 open of 97 rows.
 
 ## Measured results
 
@@ -188,22 +194,21 @@ Verification:
 | figure | target | result | make target |
 | --- | --- | --- | --- |
 | pooled outputs bit-exact against the model | all | every vector of every test, the FP8 tests and the random mixes of all six formats included | `make test` |
-| lines of `rtl/` covered | 90% | 100.0% (4,468 of 4,468), reduced-size top build and every unit testbench | `make coverage` |
-| branches of `rtl/` covered | 90% | 100.0% (1,823 of 1,823), same run | `make coverage` |
+| lines of the block's RTL covered | 90% | 100.0% (4,468 of 4,468), reduced-size top build and every unit testbench but the exchange unit's | `make coverage` |
+| branches of the block's RTL covered | 90% | 100.0% (1,823 of 1,823), same run | `make coverage` |
 | cover properties reached | all | 79 of 79, among them every E4M3 and E5M2 encoding class on each path, a commit refused for a reserved format, the staging full on either reducer, a row of 1,024 or more references, a write-ID pool empty and every skip cause | `make coverage` |
 | properties proved unbounded | all listed | read and write ID pools (both table ports inside the read engine, and every write ID back within a bound), merger and optimizer staging (admission bound, one tracked bag's pairing, the whole optimizer's pairing) in full, at small sizes; every landing property but the drain bound (see known issues) | `make prove` |
 | planted test bugs killed, proved equivalent or waived | every row | 97 rows: 86 killed (8 of them the planted proof faults), 9 proved equivalent, 2 waived, 0 open; m65 to m80 drawn over the lines the backward path added or changed, m81 to m92 over the lines changed since release 2.0 | `make mutants` |
 
-Synthesis at the ASAP7 slow corner, 2,222 ps (450 MHz), full size
-(`make synth`, about 10 minutes on two threads), on the final RTL but for the
-top's FP8 cover properties, which synthesis does not read:
+Synthesis at the ASAP7 slow corner, 2,222 ps (450 MHz), full size, on the
+final RTL (`make synth`, 13 minutes on two threads on a shared machine):
 
 | figure | value |
 | --- | --- |
-| cells | 1,958,198 (328,293 registers) |
+| cells | 1,957,067 (328,293 registers) |
 | area, macros included | 1.27 mm² (793 macros) |
-| worst setup slack, layout estimate | +55.7 ps, off-chip reducer's INT8 bias adder, first stage into the second |
-| worst setup slack, ideal clock and unbuffered nets | −1,654 ps, optimizer's bag count, behind the staging's oldest-bag register and its unbuffered net of 58 sinks |
+| worst setup slack, layout estimate | +98.4 ps, off-chip reducer's INT8 bias adder, first stage into the second |
+| worst setup slack, ideal clock and unbuffered nets | −1,700 ps, optimizer's pairing mask, behind the staging's oldest-bag register and its unbuffered net of 58 sinks |
 
 The layout estimate is the top module's section of
 `build/synth/msm_top/estimate.rpt` (the `FLOW-040` line of the log).
@@ -213,19 +218,19 @@ Worst setup slack of each unit under an ideal clock with unbuffered nets
 
 | unit | slack | worst endpoint |
 | --- | --- | --- |
-| optimizer | −1,654 ps | bag count, from the staging's oldest-bag register through a net of 58 sinks (3.77 ns slew unbuffered) |
-| off-chip reducer | −396 ps | accumulator RAM read address (fan-out) |
-| on-chip reducer | −356 ps | accumulator RAM read address (fan-out) |
-| front end | −274 ps | unique-rows stream buffer count, behind a net of 17 sinks driven by one NOR2x1 (468 ps unbuffered) |
-| merger | −147 ps | FP32 multiplier of the mean, second stage |
-| landing buffer | −75 ps | merge directory insert word |
-| scheduler | +160 ps | history index RAM write data |
-| status | +215 ps | counter |
-| output | +247 ps | poison bitmap line |
-| placement | +273 ps | metadata stage |
-| on-chip tier | +327 ps | bank address |
-| read engine | +497 ps | beat register |
-| registers | +569 ps | ring producer index |
+| optimizer | −1,700 ps | pairing mask, from the staging's oldest-bag register through a net of 58 sinks (3.77 ns slew unbuffered) |
+| off-chip reducer | −411 ps | accumulator RAM read address (fan-out) |
+| on-chip reducer | −358 ps | accumulator RAM read address (fan-out) |
+| front end | −243 ps | a host read stream's buffer count, from the unique-row walk's bag flag (fan-out) |
+| merger | −168 ps | FP32 multiplier of the mean, second stage |
+| landing buffer | −72 ps | reader queue count |
+| scheduler | +38 ps | request queue RAM write data |
+| status | +129 ps | overflow counter |
+| on-chip tier | +197 ps | bank address |
+| registers | +263 ps | ring producer index |
+| output | +270 ps | poison bitmap line |
+| placement | +275 ps | metadata stage |
+| read engine | +557 ps | beat register |
 
 These figures leave out buffering, so they overstate the fan-out paths. The
 unit layouts below, which buffer and size every net, meet setup after
@@ -249,66 +254,90 @@ at the border. Every input has a maximum delay and every output a maximum
 output delay of half the period (1,111 ps), so the two units of such a path
 share exactly one period. The reset input takes 667 ps, the block's own input
 budget, because no unit drives it. Every input has a minimum delay of 30 ps,
-and every output must hold its value for 30 ps after the clock. The ports
-are timed against virtual copies of the clock at the unit's registers. Once
-the unit's tree is built they take its mean insertion delay at WC (setup)
-and at BC (hold), and setup and hold are repaired against them, so the
-final timing checks what the repair worked on. The unit layouts leave out
-the wires between units, the block's clock tree above the units (the block
-tree is assumed to clock every unit's registers at the same time, within
-each unit's own skew) and the top's pin placement.
+and every output must hold its value for 30 ps after the clock.
+
+The ports of each unit are timed against the clock at the unit's own
+registers, at each corner. Once the unit's clock tree is built, every port
+delay is referred to the clock pin of the register whose insertion delay lies
+nearest the mean of the unit's registers at WC and BC, with the macros left
+out, and setup and hold are repaired against it after the clock tree and
+again on the global route. The final timing picks the reference register
+again on the extracted routed clock, so the ports are checked against the
+clock that the registers see in the routed layout (within 0.5 ps of their
+routed mean). Because the reference is a clock pin, the port delays follow
+the tree at each corner, where the virtual clocks of earlier layouts held one
+latency for both corners, and the tree is nearly twice as long at WC as at
+BC. The port delay values are those of earlier layouts, and every unit
+repairs hold to the common 15 ps margin. The unit layouts leave out the wires
+between units, the block's clock tree above the units (the block tree is
+assumed to clock every unit's registers at the same time at each corner,
+within each unit's own skew) and the top's pin placement.
 
 Unit layouts at 450 MHz, setup at WC and hold at BC, from the final timing
-of each routed unit (`make pnr`, table by `make pnr-report`, which fails on
-the two hold misses below):
+of each routed unit (`make pnr`, table by `make pnr-report`):
 
 | unit | cells | area um2 | util % | macros | setup WC ps | hold BC ps | setup BC ps | hold WC ps | unrouted | DRC | equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| msm_reducer | 675,707 | 86,816 | 51.9 | 108 | +131.2 | +21.8 | +419.3 | +113.3 | 0 | 0 | equivalent |
-| msm_optim | 471,560 | 71,927 | 53.1 | 107 | +10.2 | +8.0 | +252.9 | +25.3 | 0 | 0 | equivalent |
-| msm_merger | 152,410 | 42,984 | 48.6 | 22 | +285.2 | +11.9 | +591.9 | +90.5 | 0 | 0 | equivalent |
-| msm_frontend | 303,701 | 91,793 | 51.3 | 102 | +79.6 | -2.2 | +264.4 | +81.0 | 0 | 0 | equivalent |
-| msm_landing | 173,262 | 47,714 | 50.4 | 18 | +229.0 | +13.0 | +529.6 | +71.3 | 0 | 0 | equivalent |
-| msm_onchip | 157,920 | 126,482 | 46.9 | 54 | +32.0 | -8.9 | +266.5 | +34.3 | 0 | 0 | equivalent |
-| msm_placement | 62,272 | 41,666 | 47.4 | 12 | +109.9 | +30.8 | +428.1 | +17.7 | 0 | 0 | equivalent |
-| msm_rde | 119,743 | 15,047 | 57.9 | 0 | +162.4 | +23.0 | +297.3 | +79.2 | 0 | 0 | equivalent |
-| msm_sched | 33,259 | 10,214 | 47.6 | 24 | +86.7 | +33.0 | +525.8 | +44.8 | 0 | 0 | equivalent |
-| msm_output | 24,261 | 4,229 | 56.7 | 12 | +160.4 | +34.0 | +309.1 | +19.3 | 0 | 0 | equivalent |
-| msm_status | 15,764 | 2,289 | 49.7 | 0 | +303.3 | +16.7 | +376.8 | +41.4 | 0 | 0 | equivalent |
-| msm_regs | 27,264 | 6,690 | 50.3 | 2 | +357.9 | +7.6 | +399.8 | +34.1 | 0 | 0 | equivalent |
+| msm_reducer | 627,167 | 82,919 | 49.5 | 108 | +109.9 | +13.2 | +651.9 | +45.3 | 0 | 0 | equivalent |
+| msm_optim | 410,557 | 66,336 | 49.0 | 107 | +186.4 | +8.5 | +320.1 | +7.1 | 0 | 0 | equivalent |
+| msm_merger | 134,578 | 41,493 | 46.9 | 22 | +326.5 | +18.9 | +727.7 | +29.5 | 0 | 0 | equivalent |
+| msm_frontend | 206,624 | 83,778 | 46.7 | 102 | +171.3 | +13.2 | +348.8 | +27.0 | 0 | 0 | equivalent |
+| msm_landing | 132,846 | 44,563 | 47.1 | 18 | +181.7 | +10.9 | +668.2 | +28.4 | 0 | 0 | equivalent |
+| msm_onchip | 140,744 | 124,812 | 46.2 | 54 | +258.3 | +12.4 | +351.8 | +30.5 | 0 | 0 | equivalent |
+| msm_placement | 55,975 | 41,157 | 46.8 | 12 | +240.9 | +23.1 | +637.3 | +60.6 | 0 | 0 | equivalent |
+| msm_rde | 87,824 | 12,581 | 48.4 | 0 | +225.2 | +9.6 | +338.1 | +27.9 | 0 | 0 | equivalent |
+| msm_sched | 32,199 | 10,112 | 47.2 | 24 | +254.8 | +23.6 | +687.9 | +43.5 | 0 | 0 | equivalent |
+| msm_output | 18,241 | 3,734 | 50.0 | 12 | +337.0 | +16.2 | +390.9 | +24.7 | 0 | 0 | equivalent |
+| msm_status | 14,836 | 2,206 | 48.7 | 0 | +359.4 | +19.2 | +400.8 | +22.5 | 0 | 0 | equivalent |
+| msm_regs | 24,262 | 6,428 | 48.4 | 2 | +328.7 | +22.0 | +382.7 | +26.7 | 0 | 0 | equivalent |
 
-Cells leave out taps and fill; area is that of cells, taps and macros.
-Every unit was laid out on the final RTL, at most four units side by side on
-two or three threads each, and a last `make pnr-units` found every layout up
-to date. The reducer's flow took 17 minutes, the optimizer's 9 and the rest
-9 or less (`make pnr-times`). Every unit uses the same settings but five.
-The scheduler's macros take a 6 um halo (`syn/pnr/msm_sched.mk`). The
-merger, landing buffer and read engine repair hold to a 50 ps margin and the
-reducer and front end to 80 ps, in place of 15 ps, because their layouts
-came out of detailed route short of hold at BC on their outputs, as the
-routed clock reached their registers earlier than the estimate that the
-repair works from.
+Cells leave out taps and fill; area is that of cells, taps and macros. The
+12 units come to 1,885,853 cells, against 2,217,123 in the layouts before
+the port timing changed, most of the difference being hold buffers. Every
+unit was laid out on the final RTL on two threads each, at most three units
+side by side on a machine shared with other runs, and a last
+`make pnr-units` found every layout up to date. The reducer's flow took 38
+minutes, the optimizer's 26, the front end's 18 and the rest 11 or less
+(`make pnr-times`). Every unit uses the same settings but the scheduler,
+whose macros take a 6 um halo (`syn/pnr/msm_sched.mk`).
 
-Two units miss hold at BC by a few picoseconds, on an output port whose
-register the routed clock reaches about 40 to 55 ps before the mean insertion
-delay that the port is timed against. The front end misses by 2.2 ps
-(`o_close[32]`) and the on-chip tier by 8.9 ps (`o_rb[212]`). Each was laid
-out three times on the final RTL. The front end came out at setup −31.3 ps
-and hold −0.9 ps with a 50 ps margin (the setup path, the table-list check's
-lookup answer from the placement unit, is now registered at the border),
-+79.6 ps and −2.2 ps with 80 ps, and +56.5 ps and −6.4 ps with 110 ps. The
-tier came out at +32.0 ps and −8.9 ps with the common 15 ps margin, −32.5 ps
-and −5.0 ps with 50 ps, and −18.8 ps and −7.9 ps with 30 ps, where the hold
-buffers that the larger margins put on its input `i_rb_ready` pushed the
-ready's path into the wide output register past the setup budget. The table
-gives the best layout of each, whose settings are committed. The optimizer's
-setup slack at WC (+10.2 ps) is the smallest that is met. The optimizer's
-first layout at release 2.0, before its inputs from other units were
-registered, missed setup at WC by 378 ps on paths from a reducer's beat to
-the other reducer's ready. The scheduler and front end failed their first
-layouts at release 1.0 with 677 and 1,323 router violations at the pins of
-the 128 x 64 register-file macro, and the RAM wrapper now builds those
-arrays from 64 x 64 macros.
+Hold buffers that the repair put in, from the layouts' repair logs, after the
+clock tree and after global route:
+
+| unit | clock tree | global route | total |
+| --- | --- | --- | --- |
+| msm_reducer | 1,654 | 1,814 | 3,468 |
+| msm_optim | 3,484 | 6,837 | 10,327 |
+| msm_merger | 1,499 | 3,172 | 4,671 |
+| msm_frontend | 1,287 | 1,922 | 3,209 |
+| msm_landing | 1,852 | 1,163 | 3,015 |
+| msm_onchip | 1,912 | 4,871 | 6,783 |
+| msm_placement | 3,106 | 2,825 | 5,931 |
+| msm_rde | 0 | 698 | 698 |
+| msm_sched | 0 | 0 | 0 |
+| msm_output | 13 | 687 | 700 |
+| msm_status | 1 | 95 | 96 |
+| msm_regs | 0 | 0 | 0 |
+
+For six units the earlier method (ports on virtual clocks at the mean
+insertion delay of every sink, macros included) was run again through the
+clock tree stage on the same netlists and placements. It put in 51,288 hold
+buffers at that stage in the optimizer, 23,428 in the merger, 11,925 in the
+on-chip tier, 3,847 in the output stage, 588 in the status unit and 567 in
+the scheduler, against the first column above. Its global-route repair and
+the other six units were not measured.
+
+The earlier layouts, with the ports on virtual clocks, missed hold at BC in
+the front end by 2.2 ps and in the on-chip tier by 8.9 ps after three
+layouts of each with margins from 15 to 110 ps, because the registers
+driving those outputs saw the routed clock 40 to 55 ps before the mean
+insertion delay that the ports were timed against. The optimizer's first
+layout at release 2.0, before its inputs from other units were registered,
+missed setup at WC by 378 ps on paths from a reducer's beat to the other
+reducer's ready. The scheduler and front end failed their first layouts at
+release 1.0 with 677 and 1,323 router violations at the pins of the 128 x 64
+register-file macro, and the RAM wrapper now builds those arrays from 64 x 64
+macros.
 
 The whole reduced block can still be laid out in one piece to global route
 (`make pnr-block`). Its last run, on an earlier RTL, ended global route with
@@ -316,9 +345,8 @@ setup +0.1 ps at WC and hold +13 ps at BC against the block's constraints,
 13,431 tracks over capacity, and no detailed route.
 
 Gate-level simulation of the whole reduced synthesized netlist (`make
-pnr-synth`, 1.9 million cells in 7 minutes, then `make pnr-gatesim` and
-`make pnr-gatesim-fault`), on the final RTL but for the top's FP8 cover
-properties:
+pnr-synth`, 1,935,833 cells in 9 minutes on four threads, then `make
+pnr-gatesim` and `make pnr-gatesim-fault`), on the final RTL:
 
 | check | result |
 | --- | --- |
@@ -335,19 +363,35 @@ loses or duplicates a row, breaks the output order or hangs the block. The
 lists below hold what is not built, not run, unmet or weaker than it should
 be.
 
-### Unmet checks
+### Exchange between instances
 
-- The layouts of the front end and of the on-chip tier miss hold at BC, by
-  2.2 ps on the front end's output `o_close[32]` and by 8.9 ps on the tier's
-  output `o_rb[212]`. Both registers see the routed clock 40 to 55 ps before
-  the tree's mean insertion delay, which the ports are timed against, and
-  the hold repair, which works from the estimated clock before detailed
-  route, left them short. Three layouts of each with hold margins from 15 to
-  110 ps all missed (see Measured results, Layout), so the release is not
-  stated. Timing the ports at the registers' own insertion delay, or a hold
-  repair after detailed route, would address it. Setup is met at WC and
-  every net is routed without violation in both units, and both are proved
-  equal to their RTL.
+The exchange is specified and its unit is built and tested alone. The rest
+of the feature is not built yet, so this code does not have it.
+
+- Not built: the exchange ports, `i_instance_id` and the `msm_xchg`
+  instance in `msm_top`; the remote tier, the sharded descriptor fields, the
+  job sequence number and their checks in the front end and the placement
+  map; the merger's member hand-off and home combine; the vector counts and
+  member completion of the output stage; the exchange registers, counters
+  and log causes. The multi-instance top-level tests, the NumPy check of
+  sharded results from the block and the two-instance performance run come
+  with them. The reference model of a group (`dv/model/msm_group.*`) is
+  built and checks itself (`make dv-model-test`) but drives no block yet.
+- The exchange unit has no proofs, no mutant rows and no coverage figure:
+  `make coverage` measures the block, which does not contain it. Its
+  synthesis alone at 450 MHz (`make synth-unit UNIT=msm_xchg`) met by
+  +15.1 ps by the layout estimate, on the reset gate of
+  `m_axis_xchg_tvalid`. It has not been laid out.
+- `msm_xchg_head` has 629 lines of logic, near the size at which a module
+  is split.
+- The unit's log queue holds eight entries. Entries beyond them are lost
+  without a count, which only a faulty peer can cause (back-to-back cut and
+  overflow headers).
+- A home that takes no part in 32,768 or more consecutive sequence numbers
+  compares its current job with the next job's numbers the wrong way round
+  and drains that job's buffered packets as stale, which poisons its home
+  bags. The specification bounds only the jobs in progress on the die to
+  32,767 numbers.
 
 ### Training backward path
 
@@ -363,10 +407,16 @@ be.
   four cycles; simulation checks a bound of 24 of the port's own cycles
   with no such limit. No write-ID proof covers a reset in mid-traffic.
 - The optimizer's and the tier's clock trees are unbalanced in their
-  layouts: macros are clocked at about 317 ps and registers at 674 ps (WC),
-  and the ports take the mean insertion delay, so about 55,000 hold buffers
-  went onto the optimizer's inputs. Timing the ports at the registers' own
-  mean would avoid them, but changes the method of every unit.
+  layouts. The routed tree clocks the optimizer's macros at 290 to 575 ps
+  and its registers at 530 to 592 ps (WC), and the tier's at 316 to 572 ps
+  and 523 to 563 ps. A smaller sink cluster, a smaller cluster diameter and
+  building the tree without insertion-delay balancing each left the tree as
+  it was, so the imbalance is left. Every path that a macro launches or
+  captures meets after routing: from the macros setup +1,753 ps (WC) and
+  hold +116 ps (BC) in the optimizer and +1,726 ps and +125 ps in the tier,
+  into the macros setup +283 ps and hold +12 ps in the optimizer and
+  +346 ps and +25 ps in the tier. Part of the optimizer's 10,327 hold
+  buffers pay for it.
 - A tier line whose word turns uncorrectable between the target row's read
   (which would have skipped the row) and its write-back loses the row's
   bytes in that word when the row covers the word only in part: the
@@ -379,13 +429,13 @@ be.
 These limit the rate, the timing margin or the area. None changes a result or an order.
 
 - Synthesis (`make synth`) meets 450 MHz by the layout estimate, with less
-  than 111 ps (5% of the period) to spare on four paths of the top: +55.7 to
-  +106.9 ps in a reducer's INT8 bias adder, from its first stage into the
-  second, and in the backward walk's row locate (+105.3 ps). The next path
-  the estimate lists runs from `i_rst_n` through the gate that closes a port
-  in reset to `m_axis_out_tvalid` (+174 ps), and takes the input and output
-  budgets of the block's constraints (30% of the period each). The estimate report lists at most four paths of each kind, so
-  more register-to-register paths under 111 ps may exist. The figures of
+  than 115 ps (5% of the period) to spare on four paths of the top, all in a
+  reducer's INT8 bias adder from its first stage into the second (+98.4 to
+  +114.6 ps). The next path the estimate lists runs from `i_rst_n` through
+  the gate that closes a port in reset to `o_irq` (+133.3 ps), and takes the
+  input and output budgets of the block's constraints (30% of the period
+  each). The estimate report lists at most four paths of each kind, so
+  more register-to-register paths under 115 ps may exist. The figures of
   the estimate move by 10 to 40 ps between syntheses of nearly the same RTL,
   and a unit's figure under the ideal clock by up to 200 ps, because
   synthesis folds a sum behind a select into one ripple add whenever its
@@ -395,12 +445,11 @@ These limit the rate, the timing margin or the area. None changes a result or an
   of shift decode, shift, normalize and round) and the FP32 adder's first
   and second stages (alignment shift, then a 28-bit ripple add into the
   leading-zero count), which the reducers, merger and optimizer share. The
-  optimizer's bag count (−1,654 ps) and the paths beside it sit behind one
+  optimizer's pairing mask (−1,700 ps) and the paths beside it sit behind one
   unbuffered net of 58 sinks from the staging's oldest-bag register, which
   the optimizer's own synthesis traces them to; with that net buffered its
-  layout meets. The accumulator RAMs' read address (−396 ps) and the front
-  end's unique-rows stream buffer count (−274 ps, behind a net of 17 sinks
-  on one NOR2x1) are fan-out too, and both layouts meet setup. The optimizer's FP32 adders and
+  layout meets. The accumulator RAMs' read address (−411 ps) and the front
+  end's host read stream buffer count (−243 ps) are fan-out too, and both layouts meet setup. The optimizer's FP32 adders and
   multipliers share those stages' depth under the ideal clock (the step's
   accumulate −240 ps, the sum of squares' combine −200 ps, the step's scale
   multiply −179 ps in this run), as does the divider's last stage (−67 ps),
@@ -460,10 +509,9 @@ These are checks that were not run, were run with less reach than the design nee
   known values from registers that were reset, and the ports are closed by
   `i_rst_n` while it is held. A lost reset that reaches no control output
   and no register read is not seen by the reset check.
-- The hold margin of the layout is 15 ps at BC, 50 ps in the merger,
-  landing buffer and read engine and 80 ps in the reducer and front end,
-  whose routed clocks came out earlier than the estimate the repair works
-  from. The regs unit meets hold at BC by 7.6 ps and the optimizer by 8.0 ps.
+- Every unit repairs hold to a 15 ps margin. The smallest hold slacks
+  after routing are the optimizer's, +8.5 ps at BC and +7.1 ps at WC, then
+  the read engine's +9.6 ps and the landing buffer's +10.9 ps at BC.
   The macros have one Liberty view, read at both corners, and the BC
   library has no A to Y arcs for XOR2 and XNOR2, so those arcs are not
   timed at BC.
@@ -497,19 +545,19 @@ These are checks that were not run, were run with less reach than the design nee
   latency seen. At the reduced size it runs at a 16-cycle latency, because
   the landing buffer has only 64 slots there, and the two margins give the
   same peak, so there it checks the bound but not the margin's effect.
-- The seed sweep (`make soak` at both sizes) last ran on the final RTL
-  (but for the top's FP8 cover properties) at three jobs on a machine shared
-  with layout and coverage runs: seeds 3000 to 3029 of every random test at
-  both sizes, the two random backward streams and the random mixes of all
-  six row formats included, with drawn memory, sink and register settings,
-  540 runs in 31 minutes, all started and all passed. The directed tests were not run with this sweep (they run in
+- The seed sweep (`make soak` at both sizes) last ran on the final RTL at
+  three jobs on a machine shared with layout and coverage runs: seeds 4000
+  to 4029 of every random test at both sizes, the two random backward
+  streams and the random mixes of all six row formats included, with drawn
+  memory, sink and register settings, 540 runs in 35 minutes, all started
+  and all passed. The directed tests were not run with this sweep (they run in
   `make test` on their fixed seeds). The sweep is a sample of seeds, not a
   proof.
 - Coverage (`make coverage`) is measured on the reduced-size top-level build,
   because the instrumented full-size model takes too long to compile, and is
-  not part of CI: its last run, on the final RTL, took 27 minutes with
-  four jobs on a machine shared with other runs, reusing unit testbenches
-  built before (41 minutes from an empty build folder on an earlier tree). It needs the
+  not part of CI: its last run, on the final RTL, took 45 minutes with
+  four jobs from an empty build folder on a machine shared with layout and
+  seed-sweep runs. The exchange unit is not in it. It needs the
   Python packages that `.ci/run` installs (`build/venv/bin` on the path).
   Three of its top-level runs stop on a full tier at the reduced size
   (`sched_settings` seed 1, `random_bf16_sum` seeds 1 and 3), and their
@@ -548,11 +596,12 @@ These are checks that were not run, were run with less reach than the design nee
   and a dropped one look the same. The on-chip unit testbench watches the
   scrub handshakes and sees writes land with the line's scrub in flight,
   in a candidate register and in the queue.
-- A clean `.ci/run` took 40 minutes 55 seconds on 8 cores with nothing else
-  running, past the 30 minutes aimed at (release 2.0's run took 29 minutes
-  13 seconds, before the twelve new mutant rows and the FP8 tests). The two
-  waived rows, which run every top-level test, set the end of the run. A run that shared the
-  machine with coverage and seed-sweep runs took 43 minutes 40 seconds.
+- The last clean `.ci/run` took 81 minutes 53 seconds on 8 cores, far past
+  the 30 minutes aimed at (release 2.0's run took 29 minutes 13 seconds, and
+  a run of the FP8 code before the layout changes 40 minutes 55 seconds). The
+  mutant rows that run every top-level test in the event-driven simulator set
+  the end of the run, and the cause of the growth since that run was not
+  found; no check was dropped to shorten it.
 
 ### Limits of the specification
 
@@ -563,3 +612,15 @@ These follow from rules of the interface specification.
   longer merge with each other.
 - A scrub is dropped when its candidate register is still full; the line is
   corrected again on its next read.
+- The reset of an instance of a group may be asserted only while it and
+  every instance of its `XCHG_PEERS` are enabled and show each other
+  synced, or while it has not enabled the exchange since its last reset. A
+  sync in the network across a reset would be taken for a new one, so
+  credit returns from before the reset would pass and two instances could
+  answer each other's syncs without end. A sync that names its round, such
+  as an epoch echoed in the answer, would lift the rule.
+- A job with sharded tables that one member aborts at its table-list check
+  sends no marker, so the homes wait on that member without a limit until
+  its next job with sharded tables fails it. A job that the home aborts
+  leaves the members' packets in its partitions until its next sharded job,
+  and members that run out of credit meanwhile wait.
