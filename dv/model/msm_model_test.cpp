@@ -14,36 +14,9 @@
 #include "msm_regs_model.h"
 #include "msm_sched_model.h"
 #include "msm_spec.h"
+#include "msm_selftest.h"
 
 namespace {
-
-int passed = 0;
-int failed = 0;
-int checks_failed = 0;
-
-#define CHECK_EQ(actual, expected)                                                       \
-  do {                                                                                   \
-    const auto actual_value = (actual);                                                  \
-    const auto expected_value = (expected);                                              \
-    if (!(actual_value == expected_value)) {                                             \
-      std::printf("  %s:%d: %s = 0x%llx, expected 0x%llx\n", __FILE__, __LINE__, #actual, \
-                  static_cast<unsigned long long>(actual_value),                         \
-                  static_cast<unsigned long long>(expected_value));                      \
-      ++checks_failed;                                                                   \
-    }                                                                                    \
-  } while (0)
-
-void run(const char* name, void (*test)()) {
-  const int before = checks_failed;
-  test();
-  if (checks_failed == before) {
-    std::printf("PASS %s\n", name);
-    ++passed;
-  } else {
-    std::printf("FAIL %s\n", name);
-    ++failed;
-  }
-}
 
 void test_fp32_add() {
   using msm::fp32_add;
