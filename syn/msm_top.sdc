@@ -2,23 +2,24 @@
 current_design msm_top
 
 set clk_period 2222
-set io_max [expr {$clk_period * 0.3}]
-set io_min 20
 
-# Insertion delay of the block's clock tree at WC, as the layout builds it.
-# The block's neighbours sit on the same tree, so the ports are timed against
-# a virtual copy of the clock with this source latency, and the block's own
-# clock carries it as ideal latency until the tree exists. At BC the tree is
-# shorter, which makes the output hold check pessimistic by the difference.
-set tree_latency 1100
+# The block's neighbours get the other 70% of the period on each path
+# through a port.
+set io_max [expr {$clk_period * 0.3}]
+
+# An input changes no sooner than io_hold after the clock at the block's
+# registers, and every output holds its value for io_hold after that clock,
+# so two blocks built to this file meet hold between them. The unit layouts
+# close hold at every unit port with the same figure (syn/msm_unit.sdc), and
+# the block's ports are unit ports there, so the two files must agree.
+set io_hold 30
 
 create_clock -name clk -period $clk_period [get_ports i_clk]
-set_clock_latency $tree_latency [get_clocks clk]
 
-create_clock -name clk_io -period $clk_period
-set_clock_latency -source $tree_latency [get_clocks clk_io]
-
-set_input_delay -max $io_max -clock clk_io [all_inputs -no_clocks]
-set_input_delay -min $io_min -clock clk_io [all_inputs -no_clocks]
-set_output_delay -max $io_max -clock clk_io [all_outputs]
-set_output_delay -min $io_min -clock clk_io [all_outputs]
+# Ports are timed against the clock at the block's registers: the ideal
+# clock until the tree exists, then, in the layout, the clock pin of the
+# register nearest the registers' mean insertion delay at each corner.
+set_input_delay -max $io_max -clock clk [all_inputs -no_clocks]
+set_input_delay -min $io_hold -clock clk -add_delay [all_inputs -no_clocks]
+set_output_delay -max $io_max -clock clk [all_outputs]
+set_output_delay -min [expr {-$io_hold}] -clock clk -add_delay [all_outputs]
