@@ -216,3 +216,65 @@ proc write_port_clock_report {stage {earlier {}}} {
   }
   close $channel
 }
+
+# Worst setup and hold paths that start at the block's input ports or end at
+# its output ports, among this unit's ports, at each corner. The file named by
+# BLOCK_PORTS_FILE lists the unit's pins on block ports, one "input NAME" or
+# "output NAME" a line; a pin that the netlist lacks is recorded, not skipped.
+proc write_block_port_report {stage} {
+  set list_file [open $::env(BLOCK_PORTS_FILE) r]
+  set lines [split [read $list_file] "\n"]
+  close $list_file
+
+  set pins(input) {}
+  set pins(output) {}
+  set missing {}
+  foreach line $lines {
+    if {[string trim $line] eq ""} {
+      continue
+    }
+    lassign $line direction name
+    if {$direction ni {input output} || [llength $line] != 2} {
+      error "$::env(BLOCK_PORTS_FILE): unparsed line: $line"
+    }
+    set port [get_ports -quiet $name]
+    if {$port eq ""} {
+      lappend missing $name
+    } else {
+      lappend pins($direction) $port
+    }
+  }
+
+  set channel [open [file join $::env(REPORTS_DIR) ${stage}_block_ports.rpt] w]
+  puts $channel "block_input_pins [llength $pins(input)]"
+  puts $channel "block_output_pins [llength $pins(output)]"
+  foreach name $missing {
+    puts $channel "missing_pin $name"
+  }
+  foreach corner $::env(CORNERS) {
+    foreach {check delay} {setup max hold min} {
+      foreach {direction option} {input from output to} {
+        set paths {}
+        if {[llength $pins($direction)]} {
+          set paths [find_timing_paths -$option $pins($direction) -path_delay $delay -scenes $corner \
+            -group_path_count 1]
+        }
+        # one path a group at most, so the worst is taken over the groups
+        set worst {}
+        foreach path $paths {
+          if {$worst eq "" || [get_property $path slack] < [get_property $worst slack]} {
+            set worst $path
+          }
+        }
+        if {$worst ne ""} {
+          set path $worst
+          puts $channel [format "path %s %s %s %.2f %s %s" $check $direction $corner [get_property $path slack] \
+            [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+        } else {
+          puts $channel "path $check $direction $corner none"
+        }
+      }
+    }
+  }
+  close $channel
+}

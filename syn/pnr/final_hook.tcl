@@ -9,3 +9,4 @@ refer_port_delays clk [mean_register $registers]
 
 write_layout_summary 6_final
 write_port_clock_report 6_final $tree_reference
+write_block_port_report 6_final
