@@ -276,7 +276,8 @@ $$(PNR_UNIT_DIR_$(1))/synth.stamp: $(filter %.sv %.v,$(shell cat syn/units/$(1).
 # A new netlist starts the layout afresh. Later calls pass the copied netlist
 # with -o, or the flow would redo every stage; the flow's make names its
 # targets relative to its own folder, so -o must too.
-$$(PNR_UNIT_FINAL_$(1)): $$(PNR_UNIT_NET_$(1)) syn/pnr/config.mk syn/pnr/unit.mk $(wildcard syn/pnr/$(1).mk)
+$$(PNR_UNIT_FINAL_$(1)): $$(PNR_UNIT_NET_$(1)) syn/pnr/config.mk syn/pnr/unit.mk $(wildcard syn/pnr/$(1).mk) \
+    | $(PNR_PORTS_DIR)/stamp
 	if [ ! -e $$(PNR_UNIT_FLOW_$(1))/results/asap7/$(1)/base/1_2_yosys.v ] || \
 	   [ -n "$$$$(find $$? -newer $$(PNR_UNIT_FLOW_$(1))/results/asap7/$(1)/base/1_2_yosys.v)" ]; then \
 	  rm -rf $$(PNR_UNIT_FLOW_$(1)) && mkdir -p $$(PNR_UNIT_FLOW_$(1)) && \
@@ -300,7 +301,17 @@ endef
 # .sdc files) before the stage has written them.
 pnr_unit_flow = MAKEFLAGS= make --no-print-directory -C $(PNR_UNIT_ROOT)/$(1)/flow -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/pnr/unit.mk) PNR_UNIT=$(1) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_UNIT_CORES) \
-  SYNTH_NETLIST_FILES=$(abspath $(PNR_UNIT_ROOT)/$(1)/synth/$(1).v)
+  SYNTH_NETLIST_FILES=$(abspath $(PNR_UNIT_ROOT)/$(1)/synth/$(1).v) \
+  BLOCK_PORTS_FILE=$(abspath $(PNR_PORTS_DIR))/$(1).txt
+
+# each unit's pins on the block's ports, for the final timing's report of the
+# block's port paths; a new list does not start a layout afresh
+PNR_PORTS_DIR := $(PNR_DIR)/block_ports
+
+$(PNR_PORTS_DIR)/stamp: $(PNR_RTL) $(RTL_F) scripts/block_ports.py
+	$(PYTHON) scripts/block_ports.py -f $(RTL_F) -f $(MACROS_F) $(addprefix --param ,$(PNR_PARAMS)) \
+	  --units $(PNR_UNITS) --out $(PNR_PORTS_DIR)
+	touch $@
 
 $(foreach unit,$(PNR_UNITS),$(eval $(call pnr_unit_rules,$(unit))))
 
