@@ -26,6 +26,14 @@ DRC_LINES = (
 VERDICT = re.compile(r"^(?P<verdict>PASS|FAIL) equivalence: (?P<text>.+)$")
 RESOURCES = re.compile(r"^wall time (?P<wall>[\d.]+) s, peak memory (?P<memory>\d+) MB$")
 
+DIRECTIONS = ("input", "output")
+PORT_LINE = re.compile(
+    r"^block_(?P<pins>input|output)_pins (?P<count>\d+)$"
+    r"|^missing_pin (?P<missing>\S+)$"
+    r"|^path (?P<check>setup|hold) (?P<direction>input|output) (?P<corner>" + "|".join(CORNERS) + r") "
+    r"(?:none|(?P<slack>-?\d+(\.\d+)?) (?P<start>\S+) (?P<end>\S+))$"
+)
+
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)")
 
 STAGE_FILES = {"place": "3_place", "cts": "4_cts", "grt": "5_1_grt", "finish": "6_final"}
@@ -92,6 +100,72 @@ def read_verdict(path):
     return match.group("verdict") == "PASS", match.group("text"), wall
 
 
+def read_block_ports(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    pins = {}
+    missing = []
+    paths = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip():
+            continue
+        match = PORT_LINE.match(line)
+        if not match:
+            raise ReportError(f"{path}:{number}: unparsed line: {line}")
+        if match.group("pins"):
+            if match.group("pins") in pins:
+                raise ReportError(f"{path}:{number}: block_{match.group('pins')}_pins given twice")
+            pins[match.group("pins")] = int(match.group("count"))
+        elif match.group("missing"):
+            missing.append(match.group("missing"))
+        else:
+            combination = (match.group("check"), match.group("direction"), match.group("corner"))
+            if combination in paths:
+                raise ReportError(f"{path}:{number}: {' '.join(combination)} path given twice")
+            paths[combination] = None
+            if match.group("slack"):
+                paths[combination] = (float(match.group("slack")), match.group("start"), match.group("end"))
+
+    for direction in DIRECTIONS:
+        if direction not in pins:
+            raise ReportError(f"{path}: no block_{direction}_pins")
+    # every unit takes the reset from a block port, so no input pin means a wrong pin list
+    if not pins["input"]:
+        raise ReportError(f"{path}: no input pin on the block's ports")
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            for direction in DIRECTIONS:
+                combination = (check, direction, corner)
+                if combination not in paths:
+                    raise ReportError(f"{path}: no {check} {direction} path at {corner}")
+                if paths[combination] is None and pins[direction]:
+                    raise ReportError(f"{path}: no {check} {direction} path at {corner}, "
+                                      f"though {pins[direction]} {direction} pins are on the block's ports")
+                if paths[combination] is not None and not pins[direction]:
+                    raise ReportError(f"{path}: {check} {direction} path at {corner}, "
+                                      f"though no {direction} pin is on the block's ports")
+    return pins, missing, paths
+
+
+def port_failures(missing, paths):
+    failures = []
+    if missing:
+        failures.append(f"{len(missing)} pins on block ports not in the netlist: {', '.join(missing)}")
+    for (check, direction, corner), path in paths.items():
+        if path is not None and path[0] < 0:
+            slack, start, end = path
+            failures.append(f"negative {check} slack {slack:.2f} ps on the block's {direction} port path "
+                            f"at {corner}, {start} to {end}")
+    return failures
+
+
+def smallest_port_slack(paths, check, corners=CORNERS):
+    found = [(path[0], corner, direction, path[1], path[2])
+             for (path_check, direction, corner), path in paths.items()
+             if path_check == check and corner in corners and path is not None]
+    return min(found, key=lambda item: item[0])
+
+
 def stage_failures(slacks, figures, violations, stage):
     failures = []
     if slacks[("setup_slack", "WC")] < 0:
@@ -135,19 +209,24 @@ def report_stage(reports, stage):
 def unit_paths(root, unit):
     base = root / unit
     reports = base / "flow" / "reports" / "asap7" / unit / "base"
-    return reports / "6_final_summary.rpt", reports / "5_route_drc.rpt", base / "eqcheck"
+    return (reports / "6_final_summary.rpt", reports / "5_route_drc.rpt", reports / "6_final_block_ports.rpt",
+            base / "eqcheck")
 
 
 def report_units(root, units, kept):
     header = ("unit", "cells", "area um2", "util %", "macros", "setup WC ps", "hold BC ps",
-              "setup BC ps", "hold WC ps", "unrouted", "DRC", "equivalence")
+              "setup BC ps", "hold WC ps", "port hold BC ps", "port hold WC ps",
+              "unrouted", "DRC", "equivalence")
     rows = []
     failures = []
+    smallest_hold = None
+    smallest_setup = None
     for unit in units:
-        summary, drc, eq_dir = unit_paths(root, unit)
+        summary, drc, ports, eq_dir = unit_paths(root, unit)
         try:
             slacks, figures = read_summary(summary)
             violations = count_violations(drc)
+            pins, missing, paths = read_block_ports(ports)
             checks = ["rtl", "layout"] + [f"rtl-{module}" for module in kept.get(unit, [])]
             verdicts = []
             for check in checks:
@@ -160,16 +239,36 @@ def report_units(root, units, kept):
             rows.append((unit,) + ("missing",) * (len(header) - 1))
             continue
         failures += [f"{unit}: {failure}" for failure in stage_failures(slacks, figures, violations, "finish")]
+        failures += [f"{unit}: {failure}" for failure in port_failures(missing, paths)]
         verdict = "equivalent" if all(verdicts) else "not proved"
+
+        hold = smallest_port_slack(paths, "hold")
+        setup = smallest_port_slack(paths, "setup")
+        if smallest_hold is None or hold[0] < smallest_hold[0]:
+            smallest_hold = hold + (unit,)
+        if smallest_setup is None or setup[0] < smallest_setup[0]:
+            smallest_setup = setup + (unit,)
+        port_hold = [smallest_port_slack(paths, "hold", (corner,))[0] for corner in ("BC", "WC")]
         rows.append((unit, f"{figures['cell_count']:,.0f}", f"{figures['cell_area_um2']:,.0f}",
                      f"{figures['utilization_percent']:.1f}", f"{figures['macro_count']:.0f}",
                      f"{slacks[('setup_slack', 'WC')]:+.1f}", f"{slacks[('hold_slack', 'BC')]:+.1f}",
                      f"{slacks[('setup_slack', 'BC')]:+.1f}", f"{slacks[('hold_slack', 'WC')]:+.1f}",
+                     f"{port_hold[0]:+.1f}", f"{port_hold[1]:+.1f}",
                      f"{figures['unrouted_nets']:.0f}", str(violations), verdict))
     print("| " + " | ".join(header) + " |")
     print("|" + " --- |" * len(header))
     for row in rows:
         print("| " + " | ".join(row) + " |")
+
+    print()
+    if smallest_hold is None:
+        print("block port paths: no unit's report read")
+    else:
+        slack, corner, direction, start, end, unit = smallest_hold
+        line = (f"block port paths: smallest hold slack {slack:+.1f} ps at {corner} "
+                f"({unit}, {direction} path {start} to {end})")
+        slack, corner, _, _, _, unit = smallest_setup
+        print(line + f"; smallest setup slack {slack:+.1f} ps at {corner} ({unit})")
     return failures
 
 
@@ -231,7 +330,7 @@ def main():
         print(f"FAIL layout: {failure}")
     if not failures and not args.times:
         print("PASS layout: no negative slack at either corner, every net routed, no router violation"
-              + (", every unit equivalent to its RTL" if args.units else ""))
+              + (", every unit equivalent to its RTL, every block port path met" if args.units else ""))
     return 1 if failures else 0
 
 
