@@ -184,6 +184,7 @@ module msm_fe_job
   logic                        bad_next;
   logic      [    NUM_T_W-1:0] bad_pos_next;
   logic      [    TABLE_W-1:0] bad_table_next;
+  // beats are held off by the check queue's push ready, so its fill level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [  $clog2(4+3):0] chk_count;
   /* verilator lint_on UNUSEDSIGNAL */

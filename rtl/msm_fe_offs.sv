@@ -126,6 +126,7 @@ module msm_fe_offs
   logic                               expect_valid;
   logic                               expect_pop;
   expect_t                            expect_head;
+  // requests wait for room in the expect queue, so its fill level is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic    [$clog2(EXPECT_DEPTH+3):0] expect_count;
   /* verilator lint_on UNUSEDSIGNAL */
