@@ -32,6 +32,7 @@ module msm_onchip_load
     output logic                   s_axi_bvalid,
     input  logic                   s_axi_bready,
     input  logic [  LOAD_ID_W-1:0] s_axi_arid,
+    // reads return whole lines, so the offset within a line is not used
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [LOAD_ADDR_W-1:0] s_axi_araddr,
     /* verilator lint_on UNUSEDSIGNAL */
