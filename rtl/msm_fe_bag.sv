@@ -188,7 +188,7 @@ module msm_fe_bag
   logic     [      WORD_ADDR_W-1:0] b3_wgt_start_r;
   logic     [                 10:0] b3_wgt_end_r;
   logic                             b4_valid_r;
-  // the last stage keeps the walk entry whole; its address fields are spent
+  // the last stage keeps the walk entry whole and reads only its job and bag fields
   /* verilator lint_off UNUSEDSIGNAL */
   walk_t                            b4_r;
   /* verilator lint_on UNUSEDSIGNAL */

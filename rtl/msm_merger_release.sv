@@ -12,7 +12,7 @@ module msm_merger_release
 
     // oldest slot, complete when i_ready
     input  logic          i_ready,
-    // the bag length reaches the reciprocal table outside this module
+    // the bag length reaches the reciprocal table outside this module, and the error comes on i_err
     /* verilator lint_off UNUSEDSIGNAL */
     input  close_t        i_rec,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -15,7 +15,7 @@ module msm_optim_update
     // bags from the first pass, in bag order
     input logic i_desc_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // job fields and the bag slot travel apart from the record
+    // only bag records arrive, and their job fields come from the job record
     input upd_t i_desc,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic i_desc_skip,

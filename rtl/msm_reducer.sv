@@ -225,7 +225,8 @@ module msm_reducer
   logic                         staged_poison_r;
   logic                         staged_poison;
   logic      [     GROUP_W-1:0] beat_group;
-  // the bag number and last flag reach the bank record and sideband directly
+  // the kind, bag number and last flag are read from the beat and its replay copy
+  // directly, and the table position and start flags are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   row_meta_t                    load_meta;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -112,7 +112,7 @@ module msm_xchg_head
   logic  [  USED_W-1:0] lines_one_r  [NUM_INST];
   logic  [NUM_INST-1:0] hdr_valid_r;
   logic  [NUM_INST-1:0] fetch_pend_r;
-  // a cached header keeps its kind, source and credit fields unread
+  // only the sequence, sample, position, length and flags of a cached header are read
   /* verilator lint_off UNUSEDSIGNAL */
   xhdr_t                hdr_r        [NUM_INST];
   /* verilator lint_on UNUSEDSIGNAL */

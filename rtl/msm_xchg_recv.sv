@@ -140,7 +140,7 @@ module msm_xchg_recv
   logic  [  XSEQ_W-1:0] started_seq_r   [NUM_INST];
 
   // room and failed job, per source
-  // the header's source and destination fields are not used
+  // only the kind, length, sequence, sample and position of a header are read here
   /* verilator lint_off UNUSEDSIGNAL */
   xhdr_t                hdr;
   /* verilator lint_on UNUSEDSIGNAL */
