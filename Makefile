@@ -23,8 +23,7 @@ export CCACHE_DIR     ?= $(abspath $(BUILD))/ccache
 export CCACHE_MAXSIZE ?= 2G
 endif
 
-# unused package constants document the specification, so that warning is off
-VERILATOR_LINT := verilator --lint-only -Wall -Wno-UNUSEDPARAM --top-module $(TOP) -f $(RTL_F) -f $(MACROS_F)
+VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) rtl/msm_lint.vlt -f $(RTL_F) -f $(MACROS_F)
 
 .PHONY: all ci ci-mutants lint test regs-check perf clean
 

@@ -1,8 +1,6 @@
 module msm_optim
   import msm_pkg::*;
-#(
-    parameter int NUM_BANKS = NUM_BANKS_FULL
-) (
+(
     input logic i_clk,
     input logic i_rst_n,
 

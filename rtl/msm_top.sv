@@ -675,9 +675,7 @@ module msm_top
     .o_idle          (output_idle)
   );
 
-  msm_optim #(
-    .NUM_BANKS (NUM_BANKS)
-  ) u_optim (
+  msm_optim u_optim (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
     .i_upd_valid      (upd_valid),
