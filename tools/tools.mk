@@ -125,7 +125,6 @@ PNR_RTL        := $(filter %.sv %.v,$(shell cat $(RTL_F) 2>/dev/null))
 # each unit's parameters at the reduced size, as msm_top derives them
 pnr_params_msm_frontend := TIER_LINES=4096
 pnr_params_msm_onchip   := NUM_BANKS=2
-pnr_params_msm_optim    := NUM_BANKS=2
 pnr_params_msm_landing  := LANDING_BYTES=16384
 pnr_params_msm_rde      := LANDING_BYTES=16384
 pnr_params_msm_sched    := LANDING_BYTES=16384
