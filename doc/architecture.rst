@@ -634,11 +634,18 @@ Send side
   header fields. The send side holds a credit counter toward each of the
   eight instances, 128 at reset and again when a sync goes to it, a pending
   sync flag per instance, and the count of freed lines owed to each source.
-  At each packet boundary it picks, in this order, a pending sync, a marker
-  at the head of the item stream, a nonzero owed count as a credit return,
-  and a partial at the head of the item stream. A partial starts only when
-  the credit toward its home covers ``1 + lines`` and a sync has gone to the
-  home, and the credit is spent at the header. A marker becomes one header
+  It picks the next packet once the last beat of the packet before it has
+  been offered, and while that beat waits for ``tready`` the new header
+  waits in the spare register of the output skid buffer. It picks, in this
+  order, a pending sync, a marker at the head of the item stream, a nonzero
+  owed count as a credit return, and a partial at the head of the item
+  stream. A packet that becomes due while the header waits goes after it. A
+  pending sync to an instance waits while the head logic reads a packet of
+  that instance (``i_hold_valid``), because the lines of that packet stay
+  reserved until the read ends and the instance's new packets must find the
+  partition empty. A partial starts only when the credit toward its home
+  covers ``1 + lines`` and a sync has gone to the home, and the credit is
+  spent at the header. A marker becomes one header
   for each instance of ``XCHG_PEERS`` that has had a sync. The unit pulses
   ``o_mem_sent`` when the last beat of a bag item's packet is accepted, so
   that the output stage can count the packets of a job. ``o_idle``

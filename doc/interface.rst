@@ -1411,14 +1411,18 @@ credit toward the home covers the whole packet, ``1 + lines``, and spends
 that credit when it starts it. A home frees a packet's lines when it has read
 the packet or dropped it, and adds them to the count owed to its source.
 Whenever the count owed to a source is nonzero, the receiver sends it the
-whole count in one credit return at the next packet boundary, once it has
-sent its own sync to that source. The sender adds it to its credit. A credit
+whole count in one credit return, once it has sent its own sync to that
+source. The sender adds it to its credit. A credit
 return never raises the credit above 128 while the reset rule of Clock and
 reset is kept.
 
-At a packet boundary the send port takes syncs first, then a marker at the
-head of the member stream, then credit returns, and then a partial at the
-head of the member stream. The order between destinations of one kind is
+The send port chooses each packet once the last beat of the packet before
+it has been offered. It takes syncs first, then a marker at the head of the
+member stream, then credit returns, and then a partial at the head of the
+member stream, so a packet that becomes due while that beat waits for
+``tready`` goes after the one chosen then. A sync to an instance waits while
+the home reads a packet of that instance, so that the instance's new packets
+find its partition empty. The order between destinations of one kind is
 free.
 
 A partial whose header arrives while its source's partition has fewer than
@@ -2462,7 +2466,7 @@ Concurrent requests
      - both take effect; the partial is checked against the credit before
        the return, and the returned lines can be spent from the next cycle
    * - a credit return owed to an instance and a partial to it, both ready
-       at a packet boundary
+       when the send port chooses its next packet
      - the credit return is sent first
    * - a marker of job ``q + 1`` and a partial of job ``q`` from one member
      - the marker follows the partial on the network and is absorbed on
