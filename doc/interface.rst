@@ -120,15 +120,18 @@ Ports
    * - ``i_instance_id``
      - static input
      - 3
-     - this instance's number on the die, constant while ``i_rst_n`` is high
+     - this instance's number on the die, constant while ``i_rst_n`` is
+       high, not in this release (see Exchange between instances)
    * - ``m_axis_xchg_``
      - AXI4-Stream manager
      - 512-bit data, 3-bit ``tdest`` and ``tid``, ``tlast``, 1-bit ``tuser``
-     - packets to the other instances (see Exchange between instances)
+     - packets to the other instances, not in this release (see Exchange
+       between instances)
    * - ``s_axis_xchg_``
      - AXI4-Stream subordinate
      - 512-bit data, 3-bit ``tdest`` and ``tid``, ``tlast``, 1-bit ``tuser``
-     - packets from the other instances
+     - packets from the other instances, not in this release (see Exchange
+       between instances)
 
 .. list-table:: Signals present on each interface
    :header-rows: 1
@@ -162,7 +165,7 @@ Ports
      - ``tdata``, ``tkeep``, ``tlast``, ``tuser``, ``tvalid``, ``tready``
    * - ``m_axis_xchg_``, ``s_axis_xchg_``
      - ``tdata``, ``tdest``, ``tid``, ``tlast``, ``tuser``, ``tvalid``,
-       ``tready``
+       ``tready`` (not in this release)
 
 Signals not listed (lock, cache, protection, QoS, region, user on the AXI4
 ports, ``tstrb`` on the streams, ``tkeep`` on the exchange streams, ``tid``
@@ -324,8 +327,9 @@ ignores them.
    * - ``seq``
      - 111:96
      - 3, 15:0
-     - job sequence number of a forward job with sharded tables (see
-       Exchange between instances), ignored otherwise
+     - job sequence number of a forward job with sharded tables and ignored
+       otherwise, not in this release, where the bits are always ignored
+       (see Exchange between instances)
    * - ``tlist_addr``
      - 175:128
      - 4 and 5, 47:0
@@ -370,16 +374,19 @@ in a list.
    * - ``sharded``
      - 16
      - 0, 16
-     - 1 when the table is sharded across a group of instances (see
-       Exchange between instances)
+     - 1 when the table is sharded across a group of instances, not in this
+       release, where the bit is ignored (see Exchange between instances)
    * - ``home``
      - 22:20
      - 0, 22:20
-     - home instance of a sharded table
+     - home instance of a sharded table, not in this release, where the
+       bits are ignored (see Exchange between instances)
    * - ``members``
      - 31:24
      - 0, 31:24
-     - member mask of a sharded table, bit ``i`` for instance ``i``
+     - member mask of a sharded table, bit ``i`` for instance ``i``, not in
+       this release, where the bits are ignored (see Exchange between
+       instances)
    * - ``offsets_addr``
      - 111:64
      - 2 and 3, 47:0
@@ -421,10 +428,11 @@ follows. The engine reads the whole table list and checks it before the job's
 first bag. The check fails when a table-list read returns an error response,
 when a descriptor has pooling mode 3, when a descriptor names a table
 whose ``D`` is 0 in the job's map copy, or when a sharded descriptor has a
-member mask that lacks its home or this instance. A job that passes emits
-exactly ``B`` vectors for each table-list position whose table is not
-sharded or has this instance as its home, ``B * T`` when no table is
-sharded. There is one vector per such bag, including zero-length and
+member mask that lacks its home or this instance (not in this release, see
+Exchange between instances). A job that passes emits exactly ``B`` vectors
+for each table-list position whose table is not sharded or has this
+instance as its home, ``B * T`` when no table is sharded, as in every job of
+this release. There is one vector per such bag, including zero-length and
 poisoned bags, in sample order and, within a sample, in table-list order.
 
 A job that is aborted emits no vectors and performs no writes. It completes
@@ -447,11 +455,12 @@ The first row of the following table that matches a job decides its outcome.
      - aborted with ``tlist_resp`` only
    * - a descriptor has pooling mode 3, names a table with ``D`` = 0 in
        the job's copy, or is sharded with a member mask that lacks its home
-       or this instance
+       or this instance (the last not in this release)
      - aborted with ``table_bad``
    * - otherwise
      - ``B`` vectors for each position not sharded or homed here (``B * T``
-       without sharded tables); status 0 unless an output write fails
+       without sharded tables, as in this release); status 0 unless an
+       output write fails
 
 Placement map
 =============
@@ -494,7 +503,8 @@ row follow from the ring contents alone.
      - row format: 0 FP32, 1 BF16, 2 FP16, 3 INT8, 4 E4M3, 5 E5M2
    * - ``remote[r]``
      - 1 bit
-     - 1 when another instance holds the range's rows (see Remote ranges)
+     - 1 when another instance holds the range's rows (see Remote ranges),
+       not in this release, where the bit is ignored
 
 Ranges are consecutive. Range ``r`` covers rows ``first_row[r]`` to
 ``last_row[r]``, where ``first_row[0] = 0`` and
@@ -568,7 +578,7 @@ Range ``r`` occupies bits ``96r + 95`` to ``96r`` of the map word, and
    * - ``remote``
      - 94
      - ``3r+2``, 30
-     -
+     - not in this release, stored and ignored
    * - reserved
      - 95
      - ``3r+2``, 31
@@ -583,13 +593,15 @@ remote ranges too.
 Remote ranges
 -------------
 
-A range with ``remote`` = 1 covers rows of a sharded table that another
-instance of its group holds. Each member maps the whole table in the copy its
-jobs name, its own rows in local ranges and the rest in remote ranges, so
-every member classifies every index of a bag. A remote row is neither read
-nor counted on either tier. Its range's ``tier``, ``stride``, ``base`` and
-``fmt`` are not used, and no address check is made for it. The bag length
-``n`` counts every index, remote ones included.
+Remote ranges are not in this release (see Exchange between instances). The
+``remote`` bit is stored and ignored, and a range with it set is read as a
+local range. A range with ``remote`` = 1 covers rows of a sharded table that
+another instance of its group holds. Each member maps the whole table in the
+copy its jobs name, its own rows in local ranges and the rest in remote
+ranges, so every member classifies every index of a bag. A remote row is
+neither read nor counted on either tier. Its range's ``tier``, ``stride``,
+``base`` and ``fmt`` are not used, and no address check is made for it. The
+bag length ``n`` counts every index, remote ones included.
 
 In a forward job a remote row is only valid in a table that the job's
 descriptor marks as sharded. Elsewhere it is an address error (``row_addr``)
@@ -1093,7 +1105,8 @@ that applies.
        previous entry of the array, whatever its own outcome, and came
        without an error response
    * - ``row_addr``
-     - ``rows[u]`` is outside the table's ranges or in a remote range, an
+     - ``rows[u]`` is outside the table's ranges or in a remote range (not
+       in this release), an
        off-chip target row crosses a 4 KB page, or an on-chip target row
        runs past the tier
    * - ``target_fmt``
@@ -1755,27 +1768,32 @@ Address bits 1:0 are ignored. The port answers OKAY except where stated.
      - ``XCHG_CTRL``
      - RW
      - 0
-     - exchange enable
+     - exchange enable, not in this release, where the address is unmapped
+       (see Exchange between instances)
    * - 0x04A4
      - ``XCHG_PEERS``
      - RW
      - see text
-     - instances that get syncs and markers
+     - instances that get syncs and markers, not in this release, where the
+       address is unmapped
    * - 0x04A8
      - ``XCHG_TIMEOUT``
      - RW
      - 0x00100000
-     - limit of a home bag's wait on a started member, in cycles
+     - limit of a home bag's wait on a started member, in cycles, not in
+       this release, where the address is unmapped
    * - 0x04AC
      - ``XCHG_STATUS``
      - RO
      - see text
-     - instance number, home wait and synced sources
+     - instance number, home wait and synced sources, not in this release,
+       where the address is unmapped
    * - 0x04C0 to 0x04E4
      - counters
      - RO
      - 0
-     - exchange packets, waits, failures and drops
+     - exchange packets, waits, failures and drops, not in this release,
+       where the addresses are unmapped
    * - 0x1000 + 64e + 4w
      - ``RING[e][w]``
      - RW
@@ -1968,6 +1986,9 @@ unchanged.
 XCHG_CTRL, XCHG_PEERS and XCHG_TIMEOUT
 --------------------------------------
 
+These registers are not in this release, where their addresses are
+unmapped (see Exchange between instances).
+
 .. list-table::
    :header-rows: 1
    :widths: 24 10 16 50
@@ -2005,6 +2026,9 @@ write that lowers it below a count fails that member at once.
 
 XCHG_STATUS
 -----------
+
+This register is not in this release, where its address is unmapped (see
+Exchange between instances).
 
 .. list-table::
    :header-rows: 1
@@ -2220,39 +2244,40 @@ Every counter is 32 bits, read-only, reset to 0 and wrapping.
      - write bursts accepted on table port 1
    * - 0x04C0
      - ``XCHG_PKT_SENT``
-     - packets sent on ``m_axis_xchg``, every kind
+     - packets sent on ``m_axis_xchg``, every kind, not in this release
    * - 0x04C4
      - ``XCHG_LINES_SENT``
-     - beats sent on ``m_axis_xchg``, headers included
+     - beats sent on ``m_axis_xchg``, headers included, not in this release
    * - 0x04C8
      - ``XCHG_PKT_RECV``
      - headers received from sources not in the wait, and syncs that end
-       a wait
+       a wait, not in this release
    * - 0x04CC
      - ``XCHG_LINES_RECV``
      - beats received from sources not in the wait, and syncs that end a
-       wait
+       wait, not in this release
    * - 0x04D0
      - ``XCHG_HOME_WAIT``
-     - cycles in which a combine waits on a member's packet
+     - cycles in which a combine waits on a member's packet, not in this
+       release
    * - 0x04D4
      - ``XCHG_CREDIT_WAIT``
      - cycles in which the partial at the head of the member stream waits
-       for credit
+       for credit, not in this release
    * - 0x04D8
      - ``XCHG_TIMEOUTS``
-     - failures by timeout
+     - failures by timeout, not in this release
    * - 0x04DC
      - ``XCHG_FAILURES``
      - failures of a member for a job, every reason, once per member and
-       job
+       job, not in this release
    * - 0x04E0
      - ``XCHG_SYNCS``
-     - syncs that arrived outside the wait
+     - syncs that arrived outside the wait, not in this release
    * - 0x04E4
      - ``XCHG_DROPS``
      - partials dropped: of an older job, of a failed job, mismatched,
-       overflowing or cut
+       overflowing or cut, not in this release
 
 Row counts exclude rows with an address error and rows in remote ranges. They
 include the target rows, state lines and gradient rows of backward jobs, each
@@ -2301,7 +2326,8 @@ changes the number or order of vectors.
      - ``row_addr``
      - an index is outside the table's ranges, an off-chip row crosses a
        4 KB page, an on-chip row runs past the tier, or an index lies in a
-       remote range of a table that the job does not mark as sharded
+       remote range of a table that the job does not mark as sharded (not
+       in this release)
      - the row is not read; its bag is poisoned
    * - 3
      - ``bag_bad``
@@ -2323,7 +2349,7 @@ changes the number or order of vectors.
      - ``table_bad``
      - ``T`` outside 1 to 256, pooling mode 3, a table with ``D`` = 0 in
        the job's copy, or a sharded descriptor whose member mask lacks its
-       home or this instance
+       home or this instance (not in this release)
      - job aborted, one log entry (sample 0, table number of the first bad
        descriptor, 0 when ``T`` is invalid)
    * - 7
@@ -2355,19 +2381,21 @@ changes the number or order of vectors.
    * - 13
      - ``xchg_fail``
      - at a home, a member fails for a job (timeout, mismatch or newer), or
-       a sync arrives outside the wait
+       a sync arrives outside the wait, not in this release (see Exchange
+       between instances)
      - one exchange entry; the home bags that need the member for the rest
        of the job are poisoned with ``remote_poison``
    * - 14
      - ``remote_poison``
      - a home bag takes a poisoned partial, or a member it needs has failed
-       for its job
+       for its job, not in this release (see Exchange between instances)
      - bag poisoned; the member logs its own causes when it releases its
        bag
    * - 15
      - ``xchg_drop``
      - a partial arrives beyond its source's free lines (overflow), or a
-       header cuts short a partial of the same source (cut)
+       header cuts short a partial of the same source (cut), not in this
+       release (see Exchange between instances)
      - packet dropped, one exchange entry
 
 A poisoned member bag writes its entry on the member when it is released,
