@@ -161,12 +161,18 @@ killed, 9 proved equivalent, 2 waived and 0 open of 97 rows.
 Targets are those of the requirements.
 
 Performance (`make perf`): every memory port, the host port included, at 400
-cycles of latency and full data rate; eight back-to-back jobs of 26 tables of
+cycles of latency and full data rate, each read burst returned whole, in the
+order its data becomes ready; eight back-to-back jobs of 26 tables of
 128-element BF16 rows with pooling lengths from 1 to 64, so that four job
 boundaries fall in the 20,000-cycle window measured after warm-up; the stream
 never stalled. Each figure is the worst of seeds 1 to 3. Each run is made
 with the scheduler's prediction (default) and with `CTRL.full_credit`, which
-replaces the prediction with the whole credit window.
+replaces the prediction with the whole credit window. The figures below were
+not measured with interleaved read data. With read beats interleaved at
+random between bursts, at the same latency and rate, the off-chip reducer
+waited on an unlanded row in 10.8% of its active cycles with all rows
+off-chip, and the 50/50 mix reduced 0.862 rows per cycle, both outside their
+targets.
 
 | figure | target | default | full credit |
 | --- | --- | --- | --- |
