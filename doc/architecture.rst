@@ -341,9 +341,9 @@ The merge directory is set-associative, hashed on line address and held in
 slot for that line address, so a free needs no directory write. An insert is
 visible to the next cycle's row through a flop bypass. A row joins a slot in
 flight only when the slot covers exactly the row's lines, the slot's first
-line is within ``MERGE_WINDOW`` lines of the allocation point and the slot
-has fewer than eight waiters. The window keeps a waiter from pinning
-in-flight lines, because frees are in issue order. A merged row hands back
+line is within ``MERGE_WINDOW`` lines of the next line to be allocated and
+the slot has fewer than eight waiters. The window keeps a waiter from
+pinning in-flight lines, because frees are in issue order. A merged row hands back
 its lines, slot and ID credits at once through ``o_cred``. A poisoned slot
 poisons every reader.
 
@@ -357,8 +357,9 @@ spans macros and any write narrower than a line is a read-modify-write of
 the whole line. Row reads enter in order. An arbiter grants up to two line
 reads per cycle to distinct banks from a small window of requests, and a
 reorder buffer returns lines in request order, two per beat, to the on-chip
-reducer. Load-port accesses share the arbiter and are granted within a
-bounded number of cycles.
+reducer. Load-port accesses go through the maintenance access below, whose
+bank the arbiter leaves free, and are granted within a bounded number of
+cycles.
 
 Load writes, load reads and scrubs take turns for one maintenance access per
 cycle (``msm_onchip_maint``). The turn is decided and registered a cycle

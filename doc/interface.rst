@@ -1481,7 +1481,8 @@ shows every instance of its ``XCHG_PEERS`` in ``XCHG_STATUS.synced`` before it
 queues a job with sharded tables. A marker sent before then reaches only the
 instances that have had the sender's sync, and the other homes wait on the
 sender for that job with no limit. An instance left out of another's
-``XCHG_PEERS`` gets no sync from it. A member's partials to a home missing
+``XCHG_PEERS`` gets no sync from it, other than the answer to a sync of its
+own that arrives outside the wait. A member's partials to a home missing
 from its mask then wait for good, and a home returns no credit to a member
 missing from its mask, whose partials stop once its 128 lines are spent.
 
@@ -1514,7 +1515,10 @@ reads nor writes the line. The write response of a burst is returned after
 every beat has been written, so a read or row read issued after the response
 sees the new data. Read data of one burst returns in order, and bursts are
 answered in the order accepted, independently on the read and write channels.
-The load port is never starved by row reads.
+A load-port beat waits at most 12 cycles for its access to the tier, which
+the port's reads and writes share with scrubs and optimizer writes. Row
+reads take no part in this sharing and keep off the bank of a load-port
+access.
 
 .. list-table:: Load-port responses
    :header-rows: 1
@@ -1555,8 +1559,10 @@ the load port writes an error-log entry.
 A row read or load read with a corrected word queues a scrub, which writes the
 line back as it was read: corrected words with their corrected code, clean
 words unchanged, and uncorrectable words with their raw stored data and check
-bits, so they stay detectably bad. A line read again before its scrub is
-written is corrected and counted again. The scrub queue is small, and a scrub
+bits, so they stay detectably bad. A queued scrub is written within 90
+cycles of the read that queued it, unless a write of its line cancels it
+first. A line read again before its scrub is written is corrected and
+counted again. The scrub queue is small, and a scrub
 that finds it full is dropped, so the line keeps its error until a later read
 corrects it and queues a new scrub. The first read of a line after an error
 appears is therefore always corrected and counted, and each later read counts
@@ -1917,7 +1923,7 @@ affects any result.
 
 ``MERGE_WINDOW`` bounds the miss merge. An off-chip row joins a read already
 in flight for the same line only when that read's first landing line is at
-most ``MERGE_WINDOW`` lines behind the current allocation point, the read
+most ``MERGE_WINDOW`` lines behind the next line to be allocated, the read
 covers exactly as many lines as the row, and fewer than eight rows have
 already joined it. The value 0 disables merging. The reset value is 3/16 of
 the landing buffer's lines, 192 at full size (64 KB) and 48 at the reduced
@@ -2337,8 +2343,8 @@ changes the number or order of vectors.
      - ``csr_resp``
      - a beat carrying ``offsets[s]``, ``offsets[s+1]``, or an index or
        weight of the bag has a response other than OKAY
-     - bag poisoned; an offsets error reads none of its indices, and an
-       index or weight error leaves out only the rows whose index or weight
+     - bag poisoned; an offsets error reads none of its indices and is the
+       bag's only cause, and an index or weight error leaves out only the rows whose index or weight
        came in that beat, so the bag's other rows are read as usual and their
        own causes join the bag's
    * - 5
@@ -2425,14 +2431,18 @@ Concurrent requests
    * - ring-entry write and engine ownership
      - a write to an entry that belongs to the engine is refused with
        SLVERR; ownership starts with the response of the ``RING_PROD`` write
-       and ends when ``RING_CONS`` passes the entry
+       and ends when ``RING_CONS`` passes the entry. In the cycle in which
+       ``RING_CONS`` passes the entry, a write that takes effect in that very
+       cycle is either accepted or refused, order free
    * - ``RING_PROD`` update and job intake
      - new entries may be taken from the cycle after the write takes effect;
        a write that would move the index back or overflow is refused
    * - map commit and a queued or draining job
      - refused with SLVERR when any owned ring entry names the copy; a commit
        followed by a ``RING_PROD`` write is seen by the new jobs because
-       writes take effect in order
+       writes take effect in order. In the cycle in which the last job naming
+       the copy completes, a commit that takes effect in that very cycle is
+       either accepted or refused, order free
    * - map read-back and a register read of the staging registers
      - order free; the staging registers hold the entry once the read-back
        command has completed
