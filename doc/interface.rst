@@ -1425,9 +1425,8 @@ that credit when it starts it. A home frees a packet's lines when it has read
 the packet or dropped it, and adds them to the count owed to its source.
 Whenever the count owed to a source is nonzero, the receiver sends it the
 whole count in one credit return, once it has sent its own sync to that
-source. The sender adds it to its credit. A credit
-return never raises the credit above 128 while the reset rule of Clock and
-reset is kept.
+source. The sender adds it to its credit. A credit return never raises the
+credit above 128 while the reset rule of Clock and reset is kept.
 
 The send port chooses each packet once the last beat of the packet before
 it has been offered. It takes syncs first, then a marker at the head of the
@@ -2344,9 +2343,9 @@ changes the number or order of vectors.
      - a beat carrying ``offsets[s]``, ``offsets[s+1]``, or an index or
        weight of the bag has a response other than OKAY
      - bag poisoned; an offsets error reads none of its indices and is the
-       bag's only cause, and an index or weight error leaves out only the rows whose index or weight
-       came in that beat, so the bag's other rows are read as usual and their
-       own causes join the bag's
+       bag's only cause, and an index or weight error leaves out only the
+       rows whose index or weight came in that beat, so the bag's other rows
+       are read as usual and their own causes join the bag's
    * - 5
      - ``tlist_resp``
      - a table-list beat has a response other than OKAY
