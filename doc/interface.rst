@@ -21,7 +21,8 @@ ports (see Backward jobs).
 
 The instances of a die can share a table too large for one of them. Each
 reduces the rows it holds, and the table's home instance adds the partials
-that the others send over the chip network (see Exchange between instances).
+that the others send over the chip network (not in this release, see Exchange
+between instances).
 
 This document specifies everything visible at the ports and registers. The
 register and descriptor offsets are also given by the register description
@@ -56,29 +57,31 @@ An access presented on any port in the first cycle after reset ends is
 accepted and completes normally. It may see wait states, but no transfer is
 lost or refused because of the reset.
 
-The exchange ports face the chip network, which is not reset with the block
-and keeps serving the other instances. While ``i_rst_n`` is low,
-``m_axis_xchg_tvalid`` and ``s_axis_xchg_tready`` are low, and the network
-holds the packets addressed to the instance. From the first cycle after reset
-the receive port accepts every beat, and discards what a source sends until
-that source's sync arrives (see Exchange between instances, Sync).
+The exchange ports, not in this release (see Exchange between instances),
+face the chip network, which is not reset with the block and keeps serving
+the other instances. While ``i_rst_n`` is low, ``m_axis_xchg_tvalid`` and
+``s_axis_xchg_tready`` are low, and the network holds the packets addressed
+to the instance. From the first cycle after reset the receive port accepts
+every beat, and discards what a source sends until that source's sync arrives
+(see Exchange between instances, Sync).
 
-To reset one instance of a group alone, software sets ``CTRL.stop``, waits
-until ``STATUS.halted`` reads 1 and asserts the reset. ``STATUS.idle`` then
-also means that no packet is partly sent on ``m_axis_xchg``. When the
-instance is enabled again, its sync makes each peer fail it for the peer's
-current job (see Exchange between instances, Sync). A member whose packets
-to the instance wait for credit continues once it has answered the
-instance's sync.
+To reset one instance of a group alone (not in this release), software sets
+``CTRL.stop``, waits until ``STATUS.halted`` reads 1 and asserts the reset.
+``STATUS.idle`` then also means that no packet is partly sent on
+``m_axis_xchg``. When the instance is enabled again, its sync makes each peer
+fail it for the peer's current job (see Exchange between instances, Sync). A
+member whose packets to the instance wait for credit continues once it has
+answered the instance's sync.
 
-The reset of an instance, alone or with its group, may be asserted only while
-the instance and each instance of its ``XCHG_PEERS`` have ``XCHG_CTRL.enable``
-at 1 and show each other in ``XCHG_STATUS.synced``, or while the instance has
-not set ``XCHG_CTRL.enable`` since its last reset. No sync to or from the
-instance is then in the network across the reset. A sync that crosses a reset
-would be taken for a new one, so credit returns sent before the reset would
-pass and overfill a partition later, and two instances could answer each
-other's syncs without end.
+With the exchange (not in this release), the reset of an instance, alone or
+with its group, may be asserted only while the instance and each instance of
+its ``XCHG_PEERS`` have ``XCHG_CTRL.enable`` at 1 and show each other in
+``XCHG_STATUS.synced``, or while the instance has not set
+``XCHG_CTRL.enable`` since its last reset. No sync to or from the instance is
+then in the network across the reset. A sync that crosses a reset would be
+taken for a new one, so credit returns sent before the reset would pass and
+overfill a partition later, and two instances could answer each other's syncs
+without end.
 
 Ports
 =====
@@ -242,8 +245,8 @@ Stream rules
 On the output stream, ``tdata`` bytes whose ``tkeep`` bit is low are zero,
 and ``tuser`` is constant over a packet. Backpressure on ``tready`` stalls
 the output and, once internal queues fill, job processing, but it never
-changes any result. The exchange streams follow their own rules (see
-Exchange between instances).
+changes any result. The exchange streams, not in this release, follow their
+own rules (see Exchange between instances).
 
 Jobs
 ====
@@ -725,11 +728,12 @@ Bag result
   ``n``, and rounds. A zero-length bag gives +0.0 in every mode.
 
 Sharded bag result
-  On a member of a sharded table the bag sum as above, without mean and
-  rounding, is the member's partial, which it sends to the home. On the home
-  the operands of a bag are its own bag sum, taken first when the home had
-  rows in the bag, and then the partial of every other member that had rows,
-  in ascending instance number. The bag sum is
+  Not in this release (see Exchange between instances). On a member of a
+  sharded table the bag sum as above, without mean and rounding, is the
+  member's partial, which it sends to the home. On the home the operands of
+  a bag are its own bag sum, taken first when the home had rows in the bag,
+  and then the partial of every other member that had rows, in ascending
+  instance number. The bag sum is
   ``((local + c_a) + c_b) + ...``, each add rounded and element by element.
   A single operand is taken as it is, and a bag with no rows on any member
   gives +0.0. The mean multiplies this sum by ``R[n]`` for the whole bag
@@ -744,9 +748,9 @@ Output
 
 Vectors leave in job order, within a job in sample order, and within a sample
 in table-list order. The positions of sharded tables whose home is another
-instance emit no vector. A vector has the ``D`` elements of its table. Element
-``e`` of an FP32 vector is at byte ``4e`` and of a BF16 vector at byte
-``2e``.
+instance emit no vector (not in this release). A vector has the ``D``
+elements of its table. Element ``e`` of an FP32 vector is at byte ``4e`` and
+of a BF16 vector at byte ``2e``.
 
 .. list-table:: Vector size
    :header-rows: 1
@@ -789,8 +793,8 @@ Beat ``k`` of the job's vector stream is written to ``out_addr + 64k``, so the
 vectors lie back to back from the output address, each padded to a whole
 number of 64-byte beats. Padding bytes are written as zero. The poison
 bitmap of ``ceil(V / 512)`` beats goes to ``bitmap_addr``, where ``V`` is
-the job's vector count (``B * T`` without sharded tables). Bitmap beat
-``k`` covers vectors ``512k`` to ``512k + 511`` and is written after the last
+the job's vector count (``B * T`` without sharded tables, as in this
+release). Bitmap beat ``k`` covers vectors ``512k`` to ``512k + 511`` and is written after the last
 of them, or after the job's last vector, so the bitmap writes are interleaved
 with the vector writes of a long job. Bit ``v`` of the bitmap (byte ``v / 8``, bit ``v mod 8``) is
 1 when vector ``v`` of the job, counted in output order from 0, is poisoned.
@@ -804,11 +808,11 @@ Completion
 Jobs complete in ring order. A stream-mode job completes when the last beat
 of its last vector is accepted. A memory-mode job completes when the write
 responses of all its vector and bitmap writes have returned. A job with
-sharded tables also waits until the last beat of every packet it sends has
-been accepted on ``m_axis_xchg``, and a job that emits no vector here
-completes then. An aborted job
-or a job with ``B`` = 0 completes once every earlier job has completed. A
-backward job completes as Backward jobs, Order and completion states.
+sharded tables (not in this release) also waits until the last beat of every
+packet it sends has been accepted on ``m_axis_xchg``, and a job that emits no
+vector here completes then. An aborted job or a job with ``B`` = 0 completes
+once every earlier job has completed. A backward job completes as Backward
+jobs, Order and completion states.
 
 At completion, at one clock edge, ``JOB_STATUS[e]`` of the job's entry ``e``
 is written, ``RING_CONS`` advances by one, and ``IRQ_STATUS.job_done`` is set
@@ -1880,8 +1884,8 @@ STATUS
      - every job taken has completed, no transaction is outstanding on the
        host, table or load ports (table-port writes included), no stream
        beat is pending, the landing buffer has freed every line, and the
-       exchange unit holds no member item and no packet partly or wholly
-       waiting to be sent
+       exchange unit (not in this release) holds no member item and no
+       packet partly or wholly waiting to be sent
    * - ``halted``
      - 1
      - 0
@@ -2133,10 +2137,11 @@ show the oldest entry and read 0 when the log is empty. A write to
      - 31:16
      - job tag
 
-The exchange unit writes entries of its own, with ``xchg_fail`` or
-``xchg_drop`` as their only cause, and no other entry carries either cause.
-Such an entry names the member and the reason instead of a table, and the
-job's ``seq`` instead of its tag.
+The exchange unit, not in this release (see Exchange between instances),
+writes entries of its own, with ``xchg_fail`` or ``xchg_drop`` as their only
+cause, and no other entry carries either cause. Such an entry names the
+member and the reason instead of a table, and the job's ``seq`` instead of
+its tag.
 
 .. list-table:: Exchange entry
    :header-rows: 1
@@ -2214,6 +2219,7 @@ Every counter is 32 bits, read-only, reset to 0 and wrapping.
    * - 0x0460
      - ``BAGS``
      - vectors released, poisoned ones included, and member bags released
+       (not in this release)
    * - 0x0464
      - ``MERGES``
      - off-chip rows that joined a read in flight instead of issuing one
@@ -2284,13 +2290,13 @@ Every counter is 32 bits, read-only, reset to 0 and wrapping.
      - partials dropped: of an older job, of a failed job, mismatched,
        overflowing or cut, not in this release
 
-Row counts exclude rows with an address error and rows in remote ranges. They
-include the target rows, state lines and gradient rows of backward jobs, each
-on its tier. ``BAGS`` counts the bags of backward jobs as well. The busy,
-stall and wait counters count backward jobs as forward ones. ``ECC_ADDR``
-holds the tier line of the most recent read with a corrected word in bits
-31:0, and 0 until the first. A read whose errors are all uncorrectable does
-not change it.
+Row counts exclude rows with an address error and rows in remote ranges (not
+in this release). They include the target rows, state lines and gradient rows
+of backward jobs, each on its tier. ``BAGS`` counts the bags of backward jobs
+as well. The busy, stall and wait counters count backward jobs as forward
+ones. ``ECC_ADDR`` holds the tier line of the most recent read with a
+corrected word in bits 31:0, and 0 until the first. A read whose errors are
+all uncorrectable does not change it.
 
 Two registers follow the occupancy of the landing buffer. A line is in use
 from the cycle a fresh row is issued with it until the cycle its slot is
@@ -2403,8 +2409,8 @@ changes the number or order of vectors.
        release (see Exchange between instances)
      - packet dropped, one exchange entry
 
-A poisoned member bag writes its entry on the member when it is released,
-although it emits no vector there.
+A poisoned member bag (not in this release) writes its entry on the member
+when it is released, although it emits no vector there.
 
 In a backward job, ``bag_bad``, ``csr_resp``, ``row_addr``, ``row_resp``
 and ``ecc_uncorr`` keep their meaning for the row's own reads and skip the
@@ -2493,39 +2499,43 @@ Concurrent requests
        updates
      - a forward job cannot overlap it; a load read sees old or new data per
        line, order free
-   * - a sync from a member while a combine waits on that member
+   * - a sync from a member while a combine waits on that member (not in
+       this release)
      - the sync fails the member for the combine's job, so the bag takes
        nothing from it and is poisoned with ``remote_poison``; one entry
        (sync). When the combine has already begun to read a packet of that
        member, the bag either uses the packet or is poisoned, order free
    * - a credit return from an instance and the start of a partial to it
-       in one cycle
+       in one cycle (not in this release)
      - both take effect; the partial is checked against the credit before
        the return, and the returned lines can be spent from the next cycle
    * - a credit return owed to an instance and a partial to it, both ready
-       when the send port chooses its next packet
+       when the send port chooses its next packet (not in this release)
      - the credit return is sent first
    * - a marker of job ``q + 1`` and a partial of job ``q`` from one member
+       (not in this release)
      - the marker follows the partial on the network and is absorbed on
        arrival, while the partial waits in the partition and is used for
        job ``q``; the newer rule applies only once the partition holds
        nothing of job ``q``. A marker that arrives in the cycle in which a
        combine finds the partition empty moves the start of the timeout
        count, or the failure, by at most one cycle
-   * - a sync and a partly received partial of the same source
+   * - a sync and a partly received partial of the same source (not in this
+       release)
      - the partial is dropped as cut, with an entry and a count in
        ``XCHG_DROPS``, and the sync clears the partition and fails the source
        with an entry of its own; the two entries appear in either order
    * - an overflow check and a background drain of the same partition in
-       one cycle
+       one cycle (not in this release)
      - the header is checked against the free lines at the start of the
        cycle, so lines that the drain frees in that cycle do not count for
        it
    * - a member's failure for job ``q`` and an arriving partial of job
-       ``q`` from it
+       ``q`` from it (not in this release)
      - the partial is dropped, on arrival when its header comes after the
        failure and at the head when it came before, either way for a header
        in the failure's cycle; its lines are returned, it counts once in
        ``XCHG_DROPS`` and it is not logged
-   * - a sync answer owed to an instance and the enable's sync to it
+   * - a sync answer owed to an instance and the enable's sync to it (not
+       in this release)
      - one sync is sent
