@@ -379,12 +379,14 @@ bits above. Macro ``m`` of a bank holds bits ``39m`` to ``39m + 38`` of the
 syndrome is clean, a syndrome equal to a column is corrected, and any other
 syndrome is uncorrectable.
 
-A corrected line is written back through a small scrub queue. When the queue
-is full the scrub is dropped and the next read corrects the line again. A
-load write cancels every scrub of its line, both in the queue and between
-the read and the queue. Scrubs and read-modify-writes write back any
-uncorrectable word that is not fully overwritten with its raw data and check
-bits.
+A corrected line is written back through a small scrub queue. Each of the
+three read slots (the two row-read slots and the maintenance slot) has a
+candidate register in front of it, and the queue takes one candidate a cycle,
+round robin. A scrub is dropped when its slot's candidate register is still
+full, and the next read corrects the line again. A load write cancels every
+scrub of its line, both in the queue and between the read and the queue.
+Scrubs and read-modify-writes write back any uncorrectable word that is not
+fully overwritten with its raw data and check bits.
 
 Reducer (``msm_reducer``, one per path)
 ---------------------------------------

@@ -1559,17 +1559,19 @@ both. An uncorrectable word poisons the bag of a row read (``ecc_uncorr``).
 On the load port it is reported only by the response, and no ECC event of
 the load port writes an error-log entry.
 
-A row read or load read with a corrected word queues a scrub, which writes the
-line back as it was read: corrected words with their corrected code, clean
-words unchanged, and uncorrectable words with their raw stored data and check
-bits, so they stay detectably bad. A queued scrub is written within 90
+A row read or load read with a corrected word queues a scrub, which writes
+the line back as it was read: corrected words with their corrected code,
+clean words unchanged, and uncorrectable words with their raw stored data and
+check bits, so they stay detectably bad. A queued scrub is written within 90
 cycles of the read that queued it, unless a write of its line cancels it
-first. A line read again before its scrub is written is corrected and
-counted again. The scrub queue is small, and a scrub
-that finds it full is dropped, so the line keeps its error until a later read
-corrects it and queues a new scrub. The first read of a line after an error
-appears is therefore always corrected and counted, and each later read counts
-only if it comes before a scrub of the line has been written.
+first. A line read again before its scrub is written is corrected and counted
+again. A scrub waits for the small scrub queue in a register of the read path
+that found the error (two paths for row reads and one for load reads), and a
+scrub that finds that register still holding an earlier scrub is dropped, so
+the line keeps its error until a later read corrects it and queues a new
+scrub. The first read of a line after an error appears is therefore always
+corrected and counted, and each later read counts only if it comes before a
+scrub of the line has been written.
 
 A load read of a line holding one correctable and one uncorrectable word thus
 returns SLVERR with the correctable word corrected and the uncorrectable word
