@@ -1518,10 +1518,10 @@ reads nor writes the line. The write response of a burst is returned after
 every beat has been written, so a read or row read issued after the response
 sees the new data. Read data of one burst returns in order, and bursts are
 answered in the order accepted, independently on the read and write channels.
-A load-port beat waits at most 12 cycles for its access to the tier, which
-the port's reads and writes share with scrubs and optimizer writes. Row
-reads take no part in this sharing and keep off the bank of a load-port
-access.
+Row reads never delay a load-port beat, because they keep off the bank of a
+load-port access. A load-port beat waits at most 12 cycles for its access to
+the tier, which the port's reads and writes share with scrubs and optimizer
+writes.
 
 .. list-table:: Load-port responses
    :header-rows: 1
