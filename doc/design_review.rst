@@ -59,8 +59,9 @@ their make target. Runs marked planned do not exist yet.
        fall to 624 of the 800 the memory latency needs, about 5% of wait per
        such pair against a 10% budget.
      - medium
-     - A merge is made only within ``MERGE_WINDOW`` lines of the allocation
-       point; the register resets to 3/16 of the landing lines.
+     - A merge is made only within ``MERGE_WINDOW`` lines behind the next
+       line to be allocated; the register resets to 3/16 of the landing
+       lines.
      - ``test-landing`` with the merge window at zero and at the whole
        ring; top-level ``merge_disabled``. The performance run with a row
        shared 100 rows apart in every sample is planned.
