@@ -186,8 +186,10 @@ targets.
 The backward run (`perf_backward`, part of `make perf`) trains 26 all
 off-chip tables of 128-element BF16 rows with row-wise Adagrad and FP32
 gradients, 1 to 8 references per unique row drawn uniformly, with 400 cycles
-of latency and full data rate on every port, and measures 20,000 cycles after
-warm-up. Backward rows always issue against the full credit window.
+of latency and full data rate on every port, each read burst returned whole,
+in the order its data becomes ready, and measures 20,000 cycles after
+warm-up. Backward rows always issue against the full credit window. The run
+was not measured with interleaved read data.
 
 | figure | target | worst of seeds 1 to 3 |
 | --- | --- | --- |
