@@ -341,9 +341,9 @@ The merge directory is set-associative, hashed on line address and held in
 slot for that line address, so a free needs no directory write. An insert is
 visible to the next cycle's row through a flop bypass. A row joins a slot in
 flight only when the slot covers exactly the row's lines, the slot's first
-line is within ``MERGE_WINDOW`` lines of the allocation point and the slot
-has fewer than eight waiters. The window keeps a waiter from pinning
-in-flight lines, because frees are in issue order. A merged row hands back
+line is within ``MERGE_WINDOW`` lines of the next line to be allocated and
+the slot has fewer than eight waiters. The window keeps a waiter from
+pinning in-flight lines, because frees are in issue order. A merged row hands back
 its lines, slot and ID credits at once through ``o_cred``. A poisoned slot
 poisons every reader.
 
@@ -357,8 +357,9 @@ spans macros and any write narrower than a line is a read-modify-write of
 the whole line. Row reads enter in order. An arbiter grants up to two line
 reads per cycle to distinct banks from a small window of requests, and a
 reorder buffer returns lines in request order, two per beat, to the on-chip
-reducer. Load-port accesses share the arbiter and are granted within a
-bounded number of cycles.
+reducer. Load-port accesses go through the maintenance access below, whose
+bank the arbiter leaves free, and are granted within a bounded number of
+cycles.
 
 Load writes, load reads and scrubs take turns for one maintenance access per
 cycle (``msm_onchip_maint``). The turn is decided and registered a cycle
@@ -378,12 +379,14 @@ bits above. Macro ``m`` of a bank holds bits ``39m`` to ``39m + 38`` of the
 syndrome is clean, a syndrome equal to a column is corrected, and any other
 syndrome is uncorrectable.
 
-A corrected line is written back through a small scrub queue. When the queue
-is full the scrub is dropped and the next read corrects the line again. A
-load write cancels every scrub of its line, both in the queue and between
-the read and the queue. Scrubs and read-modify-writes write back any
-uncorrectable word that is not fully overwritten with its raw data and check
-bits.
+A corrected line is written back through a small scrub queue. Each of the
+three read slots (the two row-read slots and the maintenance slot) has a
+candidate register in front of it, and the queue takes one candidate a cycle,
+round robin. A scrub is dropped when its slot's candidate register is still
+full, and the next read corrects the line again. A load write cancels every
+scrub of its line, both in the queue and between the read and the queue.
+Scrubs and read-modify-writes write back any uncorrectable word that is not
+fully overwritten with its raw data and check bits.
 
 Reducer (``msm_reducer``, one per path)
 ---------------------------------------
@@ -634,11 +637,18 @@ Send side
   header fields. The send side holds a credit counter toward each of the
   eight instances, 128 at reset and again when a sync goes to it, a pending
   sync flag per instance, and the count of freed lines owed to each source.
-  At each packet boundary it picks, in this order, a pending sync, a marker
-  at the head of the item stream, a nonzero owed count as a credit return,
-  and a partial at the head of the item stream. A partial starts only when
-  the credit toward its home covers ``1 + lines`` and a sync has gone to the
-  home, and the credit is spent at the header. A marker becomes one header
+  It picks the next packet once the last beat of the packet before it has
+  been offered, and while that beat waits for ``tready`` the new header
+  waits in the spare register of the output skid buffer. It picks, in this
+  order, a pending sync, a marker at the head of the item stream, a nonzero
+  owed count as a credit return, and a partial at the head of the item
+  stream. A packet that becomes due while the header waits goes after it. A
+  pending sync to an instance waits while the head logic reads a packet of
+  that instance (``i_hold_valid``), because the lines of that packet stay
+  reserved until the read ends and the instance's new packets must find the
+  partition empty. A partial starts only when the credit toward its home
+  covers ``1 + lines`` and a sync has gone to the home, and the credit is
+  spent at the header. A marker becomes one header
   for each instance of ``XCHG_PEERS`` that has had a sync. The unit pulses
   ``o_mem_sent`` when the last beat of a bag item's packet is accepted, so
   that the output stage can count the packets of a job. ``o_idle``

@@ -21,7 +21,8 @@ ports (see Backward jobs).
 
 The instances of a die can share a table too large for one of them. Each
 reduces the rows it holds, and the table's home instance adds the partials
-that the others send over the chip network (see Exchange between instances).
+that the others send over the chip network (not in this release, see Exchange
+between instances).
 
 This document specifies everything visible at the ports and registers. The
 register and descriptor offsets are also given by the register description
@@ -56,29 +57,31 @@ An access presented on any port in the first cycle after reset ends is
 accepted and completes normally. It may see wait states, but no transfer is
 lost or refused because of the reset.
 
-The exchange ports face the chip network, which is not reset with the block
-and keeps serving the other instances. While ``i_rst_n`` is low,
-``m_axis_xchg_tvalid`` and ``s_axis_xchg_tready`` are low, and the network
-holds the packets addressed to the instance. From the first cycle after reset
-the receive port accepts every beat, and discards what a source sends until
-that source's sync arrives (see Exchange between instances, Sync).
+The exchange ports, not in this release (see Exchange between instances),
+face the chip network, which is not reset with the block and keeps serving
+the other instances. While ``i_rst_n`` is low, ``m_axis_xchg_tvalid`` and
+``s_axis_xchg_tready`` are low, and the network holds the packets addressed
+to the instance. From the first cycle after reset the receive port accepts
+every beat, and discards what a source sends until that source's sync arrives
+(see Exchange between instances, Sync).
 
-To reset one instance of a group alone, software sets ``CTRL.stop``, waits
-until ``STATUS.halted`` reads 1 and asserts the reset. ``STATUS.idle`` then
-also means that no packet is partly sent on ``m_axis_xchg``. When the
-instance is enabled again, its sync makes each peer fail it for the peer's
-current job (see Exchange between instances, Sync). A member whose packets
-to the instance wait for credit continues once it has answered the
-instance's sync.
+To reset one instance of a group alone (not in this release), software sets
+``CTRL.stop``, waits until ``STATUS.halted`` reads 1 and asserts the reset.
+``STATUS.idle`` then also means that no packet is partly sent on
+``m_axis_xchg``. When the instance is enabled again, its sync makes each peer
+fail it for the peer's current job (see Exchange between instances, Sync). A
+member whose packets to the instance wait for credit continues once it has
+answered the instance's sync.
 
-The reset of an instance, alone or with its group, may be asserted only while
-the instance and each instance of its ``XCHG_PEERS`` have ``XCHG_CTRL.enable``
-at 1 and show each other in ``XCHG_STATUS.synced``, or while the instance has
-not set ``XCHG_CTRL.enable`` since its last reset. No sync to or from the
-instance is then in the network across the reset. A sync that crosses a reset
-would be taken for a new one, so credit returns sent before the reset would
-pass and overfill a partition later, and two instances could answer each
-other's syncs without end.
+With the exchange (not in this release), the reset of an instance, alone or
+with its group, may be asserted only while the instance and each instance of
+its ``XCHG_PEERS`` have ``XCHG_CTRL.enable`` at 1 and show each other in
+``XCHG_STATUS.synced``, or while the instance has not set
+``XCHG_CTRL.enable`` since its last reset. No sync to or from the instance is
+then in the network across the reset. A sync that crosses a reset would be
+taken for a new one, so credit returns sent before the reset would pass and
+overfill a partition later, and two instances could answer each other's syncs
+without end.
 
 Ports
 =====
@@ -120,15 +123,18 @@ Ports
    * - ``i_instance_id``
      - static input
      - 3
-     - this instance's number on the die, constant while ``i_rst_n`` is high
+     - this instance's number on the die, constant while ``i_rst_n`` is
+       high, not in this release (see Exchange between instances)
    * - ``m_axis_xchg_``
      - AXI4-Stream manager
      - 512-bit data, 3-bit ``tdest`` and ``tid``, ``tlast``, 1-bit ``tuser``
-     - packets to the other instances (see Exchange between instances)
+     - packets to the other instances, not in this release (see Exchange
+       between instances)
    * - ``s_axis_xchg_``
      - AXI4-Stream subordinate
      - 512-bit data, 3-bit ``tdest`` and ``tid``, ``tlast``, 1-bit ``tuser``
-     - packets from the other instances
+     - packets from the other instances, not in this release (see Exchange
+       between instances)
 
 .. list-table:: Signals present on each interface
    :header-rows: 1
@@ -162,7 +168,7 @@ Ports
      - ``tdata``, ``tkeep``, ``tlast``, ``tuser``, ``tvalid``, ``tready``
    * - ``m_axis_xchg_``, ``s_axis_xchg_``
      - ``tdata``, ``tdest``, ``tid``, ``tlast``, ``tuser``, ``tvalid``,
-       ``tready``
+       ``tready`` (not in this release)
 
 Signals not listed (lock, cache, protection, QoS, region, user on the AXI4
 ports, ``tstrb`` on the streams, ``tkeep`` on the exchange streams, ``tid``
@@ -239,8 +245,8 @@ Stream rules
 On the output stream, ``tdata`` bytes whose ``tkeep`` bit is low are zero,
 and ``tuser`` is constant over a packet. Backpressure on ``tready`` stalls
 the output and, once internal queues fill, job processing, but it never
-changes any result. The exchange streams follow their own rules (see
-Exchange between instances).
+changes any result. The exchange streams, not in this release, follow their
+own rules (see Exchange between instances).
 
 Jobs
 ====
@@ -324,8 +330,9 @@ ignores them.
    * - ``seq``
      - 111:96
      - 3, 15:0
-     - job sequence number of a forward job with sharded tables (see
-       Exchange between instances), ignored otherwise
+     - job sequence number of a forward job with sharded tables and ignored
+       otherwise, not in this release, where the bits are always ignored
+       (see Exchange between instances)
    * - ``tlist_addr``
      - 175:128
      - 4 and 5, 47:0
@@ -370,16 +377,19 @@ in a list.
    * - ``sharded``
      - 16
      - 0, 16
-     - 1 when the table is sharded across a group of instances (see
-       Exchange between instances)
+     - 1 when the table is sharded across a group of instances, not in this
+       release, where the bit is ignored (see Exchange between instances)
    * - ``home``
      - 22:20
      - 0, 22:20
-     - home instance of a sharded table
+     - home instance of a sharded table, not in this release, where the
+       bits are ignored (see Exchange between instances)
    * - ``members``
      - 31:24
      - 0, 31:24
-     - member mask of a sharded table, bit ``i`` for instance ``i``
+     - member mask of a sharded table, bit ``i`` for instance ``i``, not in
+       this release, where the bits are ignored (see Exchange between
+       instances)
    * - ``offsets_addr``
      - 111:64
      - 2 and 3, 47:0
@@ -421,10 +431,11 @@ follows. The engine reads the whole table list and checks it before the job's
 first bag. The check fails when a table-list read returns an error response,
 when a descriptor has pooling mode 3, when a descriptor names a table
 whose ``D`` is 0 in the job's map copy, or when a sharded descriptor has a
-member mask that lacks its home or this instance. A job that passes emits
-exactly ``B`` vectors for each table-list position whose table is not
-sharded or has this instance as its home, ``B * T`` when no table is
-sharded. There is one vector per such bag, including zero-length and
+member mask that lacks its home or this instance (not in this release, see
+Exchange between instances). A job that passes emits exactly ``B`` vectors
+for each table-list position whose table is not sharded or has this
+instance as its home, ``B * T`` when no table is sharded, as in every job of
+this release. There is one vector per such bag, including zero-length and
 poisoned bags, in sample order and, within a sample, in table-list order.
 
 A job that is aborted emits no vectors and performs no writes. It completes
@@ -447,11 +458,12 @@ The first row of the following table that matches a job decides its outcome.
      - aborted with ``tlist_resp`` only
    * - a descriptor has pooling mode 3, names a table with ``D`` = 0 in
        the job's copy, or is sharded with a member mask that lacks its home
-       or this instance
+       or this instance (the last not in this release)
      - aborted with ``table_bad``
    * - otherwise
      - ``B`` vectors for each position not sharded or homed here (``B * T``
-       without sharded tables); status 0 unless an output write fails
+       without sharded tables, as in this release); status 0 unless an
+       output write fails
 
 Placement map
 =============
@@ -494,7 +506,8 @@ row follow from the ring contents alone.
      - row format: 0 FP32, 1 BF16, 2 FP16, 3 INT8, 4 E4M3, 5 E5M2
    * - ``remote[r]``
      - 1 bit
-     - 1 when another instance holds the range's rows (see Remote ranges)
+     - 1 when another instance holds the range's rows (see Remote ranges),
+       not in this release, where the bit is ignored
 
 Ranges are consecutive. Range ``r`` covers rows ``first_row[r]`` to
 ``last_row[r]``, where ``first_row[0] = 0`` and
@@ -568,7 +581,7 @@ Range ``r`` occupies bits ``96r + 95`` to ``96r`` of the map word, and
    * - ``remote``
      - 94
      - ``3r+2``, 30
-     -
+     - not in this release, stored and ignored
    * - reserved
      - 95
      - ``3r+2``, 31
@@ -583,13 +596,15 @@ remote ranges too.
 Remote ranges
 -------------
 
-A range with ``remote`` = 1 covers rows of a sharded table that another
-instance of its group holds. Each member maps the whole table in the copy its
-jobs name, its own rows in local ranges and the rest in remote ranges, so
-every member classifies every index of a bag. A remote row is neither read
-nor counted on either tier. Its range's ``tier``, ``stride``, ``base`` and
-``fmt`` are not used, and no address check is made for it. The bag length
-``n`` counts every index, remote ones included.
+Remote ranges are not in this release (see Exchange between instances). The
+``remote`` bit is stored and ignored, and a range with it set is read as a
+local range. A range with ``remote`` = 1 covers rows of a sharded table that
+another instance of its group holds. Each member maps the whole table in the
+copy its jobs name, its own rows in local ranges and the rest in remote
+ranges, so every member classifies every index of a bag. A remote row is
+neither read nor counted on either tier. Its range's ``tier``, ``stride``,
+``base`` and ``fmt`` are not used, and no address check is made for it. The
+bag length ``n`` counts every index, remote ones included.
 
 In a forward job a remote row is only valid in a table that the job's
 descriptor marks as sharded. Elsewhere it is an address error (``row_addr``)
@@ -713,11 +728,12 @@ Bag result
   ``n``, and rounds. A zero-length bag gives +0.0 in every mode.
 
 Sharded bag result
-  On a member of a sharded table the bag sum as above, without mean and
-  rounding, is the member's partial, which it sends to the home. On the home
-  the operands of a bag are its own bag sum, taken first when the home had
-  rows in the bag, and then the partial of every other member that had rows,
-  in ascending instance number. The bag sum is
+  Not in this release (see Exchange between instances). On a member of a
+  sharded table the bag sum as above, without mean and rounding, is the
+  member's partial, which it sends to the home. On the home the operands of
+  a bag are its own bag sum, taken first when the home had rows in the bag,
+  and then the partial of every other member that had rows, in ascending
+  instance number. The bag sum is
   ``((local + c_a) + c_b) + ...``, each add rounded and element by element.
   A single operand is taken as it is, and a bag with no rows on any member
   gives +0.0. The mean multiplies this sum by ``R[n]`` for the whole bag
@@ -732,9 +748,9 @@ Output
 
 Vectors leave in job order, within a job in sample order, and within a sample
 in table-list order. The positions of sharded tables whose home is another
-instance emit no vector. A vector has the ``D`` elements of its table. Element
-``e`` of an FP32 vector is at byte ``4e`` and of a BF16 vector at byte
-``2e``.
+instance emit no vector (not in this release). A vector has the ``D``
+elements of its table. Element ``e`` of an FP32 vector is at byte ``4e`` and
+of a BF16 vector at byte ``2e``.
 
 .. list-table:: Vector size
    :header-rows: 1
@@ -777,8 +793,8 @@ Beat ``k`` of the job's vector stream is written to ``out_addr + 64k``, so the
 vectors lie back to back from the output address, each padded to a whole
 number of 64-byte beats. Padding bytes are written as zero. The poison
 bitmap of ``ceil(V / 512)`` beats goes to ``bitmap_addr``, where ``V`` is
-the job's vector count (``B * T`` without sharded tables). Bitmap beat
-``k`` covers vectors ``512k`` to ``512k + 511`` and is written after the last
+the job's vector count (``B * T`` without sharded tables, as in this
+release). Bitmap beat ``k`` covers vectors ``512k`` to ``512k + 511`` and is written after the last
 of them, or after the job's last vector, so the bitmap writes are interleaved
 with the vector writes of a long job. Bit ``v`` of the bitmap (byte ``v / 8``, bit ``v mod 8``) is
 1 when vector ``v`` of the job, counted in output order from 0, is poisoned.
@@ -792,11 +808,11 @@ Completion
 Jobs complete in ring order. A stream-mode job completes when the last beat
 of its last vector is accepted. A memory-mode job completes when the write
 responses of all its vector and bitmap writes have returned. A job with
-sharded tables also waits until the last beat of every packet it sends has
-been accepted on ``m_axis_xchg``, and a job that emits no vector here
-completes then. An aborted job
-or a job with ``B`` = 0 completes once every earlier job has completed. A
-backward job completes as Backward jobs, Order and completion states.
+sharded tables (not in this release) also waits until the last beat of every
+packet it sends has been accepted on ``m_axis_xchg``, and a job that emits no
+vector here completes then. An aborted job or a job with ``B`` = 0 completes
+once every earlier job has completed. A backward job completes as Backward
+jobs, Order and completion states.
 
 At completion, at one clock edge, ``JOB_STATUS[e]`` of the job's entry ``e``
 is written, ``RING_CONS`` advances by one, and ``IRQ_STATUS.job_done`` is set
@@ -1093,7 +1109,8 @@ that applies.
        previous entry of the array, whatever its own outcome, and came
        without an error response
    * - ``row_addr``
-     - ``rows[u]`` is outside the table's ranges or in a remote range, an
+     - ``rows[u]`` is outside the table's ranges or in a remote range (not
+       in this release), an
        off-chip target row crosses a 4 KB page, or an on-chip target row
        runs past the tier
    * - ``target_fmt``
@@ -1411,14 +1428,17 @@ credit toward the home covers the whole packet, ``1 + lines``, and spends
 that credit when it starts it. A home frees a packet's lines when it has read
 the packet or dropped it, and adds them to the count owed to its source.
 Whenever the count owed to a source is nonzero, the receiver sends it the
-whole count in one credit return at the next packet boundary, once it has
-sent its own sync to that source. The sender adds it to its credit. A credit
-return never raises the credit above 128 while the reset rule of Clock and
-reset is kept.
+whole count in one credit return, once it has sent its own sync to that
+source. The sender adds it to its credit. A credit return never raises the
+credit above 128 while the reset rule of Clock and reset is kept.
 
-At a packet boundary the send port takes syncs first, then a marker at the
-head of the member stream, then credit returns, and then a partial at the
-head of the member stream. The order between destinations of one kind is
+The send port chooses each packet once the last beat of the packet before
+it has been offered. It takes syncs first, then a marker at the head of the
+member stream, then credit returns, and then a partial at the head of the
+member stream, so a packet that becomes due while that beat waits for
+``tready`` goes after the one chosen then. A sync to an instance waits while
+the home reads a packet of that instance, so that the instance's new packets
+find its partition empty. The order between destinations of one kind is
 free.
 
 A partial whose header arrives while its source's partition has fewer than
@@ -1464,7 +1484,8 @@ shows every instance of its ``XCHG_PEERS`` in ``XCHG_STATUS.synced`` before it
 queues a job with sharded tables. A marker sent before then reaches only the
 instances that have had the sender's sync, and the other homes wait on the
 sender for that job with no limit. An instance left out of another's
-``XCHG_PEERS`` gets no sync from it. A member's partials to a home missing
+``XCHG_PEERS`` gets no sync from it, other than the answer to a sync of its
+own that arrives outside the wait. A member's partials to a home missing
 from its mask then wait for good, and a home returns no credit to a member
 missing from its mask, whose partials stop once its 128 lines are spent.
 
@@ -1497,7 +1518,10 @@ reads nor writes the line. The write response of a burst is returned after
 every beat has been written, so a read or row read issued after the response
 sees the new data. Read data of one burst returns in order, and bursts are
 answered in the order accepted, independently on the read and write channels.
-The load port is never starved by row reads.
+Row reads never delay a load-port beat, because they keep off the bank of a
+load-port access. A load-port beat waits at most 12 cycles for its access to
+the tier, which the port's reads and writes share with scrubs and optimizer
+writes.
 
 .. list-table:: Load-port responses
    :header-rows: 1
@@ -1535,15 +1559,19 @@ both. An uncorrectable word poisons the bag of a row read (``ecc_uncorr``).
 On the load port it is reported only by the response, and no ECC event of
 the load port writes an error-log entry.
 
-A row read or load read with a corrected word queues a scrub, which writes the
-line back as it was read: corrected words with their corrected code, clean
-words unchanged, and uncorrectable words with their raw stored data and check
-bits, so they stay detectably bad. A line read again before its scrub is
-written is corrected and counted again. The scrub queue is small, and a scrub
-that finds it full is dropped, so the line keeps its error until a later read
-corrects it and queues a new scrub. The first read of a line after an error
-appears is therefore always corrected and counted, and each later read counts
-only if it comes before a scrub of the line has been written.
+A row read or load read with a corrected word queues a scrub, which writes
+the line back as it was read: corrected words with their corrected code,
+clean words unchanged, and uncorrectable words with their raw stored data and
+check bits, so they stay detectably bad. A queued scrub is written within 90
+cycles of the read that queued it, unless a write of its line cancels it
+first. A line read again before its scrub is written is corrected and counted
+again. A scrub waits for the small scrub queue in a register of the read path
+that found the error (two paths for row reads and one for load reads), and a
+scrub that finds that register still holding an earlier scrub is dropped, so
+the line keeps its error until a later read corrects it and queues a new
+scrub. The first read of a line after an error appears is therefore always
+corrected and counted, and each later read counts only if it comes before a
+scrub of the line has been written.
 
 A load read of a line holding one correctable and one uncorrectable word thus
 returns SLVERR with the correctable word corrected and the uncorrectable word
@@ -1751,27 +1779,32 @@ Address bits 1:0 are ignored. The port answers OKAY except where stated.
      - ``XCHG_CTRL``
      - RW
      - 0
-     - exchange enable
+     - exchange enable, not in this release, where the address is unmapped
+       (see Exchange between instances)
    * - 0x04A4
      - ``XCHG_PEERS``
      - RW
      - see text
-     - instances that get syncs and markers
+     - instances that get syncs and markers, not in this release, where the
+       address is unmapped
    * - 0x04A8
      - ``XCHG_TIMEOUT``
      - RW
      - 0x00100000
-     - limit of a home bag's wait on a started member, in cycles
+     - limit of a home bag's wait on a started member, in cycles, not in
+       this release, where the address is unmapped
    * - 0x04AC
      - ``XCHG_STATUS``
      - RO
      - see text
-     - instance number, home wait and synced sources
+     - instance number, home wait and synced sources, not in this release,
+       where the address is unmapped
    * - 0x04C0 to 0x04E4
      - counters
      - RO
      - 0
-     - exchange packets, waits, failures and drops
+     - exchange packets, waits, failures and drops, not in this release,
+       where the addresses are unmapped
    * - 0x1000 + 64e + 4w
      - ``RING[e][w]``
      - RW
@@ -1853,8 +1886,8 @@ STATUS
      - every job taken has completed, no transaction is outstanding on the
        host, table or load ports (table-port writes included), no stream
        beat is pending, the landing buffer has freed every line, and the
-       exchange unit holds no member item and no packet partly or wholly
-       waiting to be sent
+       exchange unit (not in this release) holds no member item and no
+       packet partly or wholly waiting to be sent
    * - ``halted``
      - 1
      - 0
@@ -1895,7 +1928,7 @@ affects any result.
 
 ``MERGE_WINDOW`` bounds the miss merge. An off-chip row joins a read already
 in flight for the same line only when that read's first landing line is at
-most ``MERGE_WINDOW`` lines behind the current allocation point, the read
+most ``MERGE_WINDOW`` lines behind the next line to be allocated, the read
 covers exactly as many lines as the row, and fewer than eight rows have
 already joined it. The value 0 disables merging. The reset value is 3/16 of
 the landing buffer's lines, 192 at full size (64 KB) and 48 at the reduced
@@ -1964,6 +1997,9 @@ unchanged.
 XCHG_CTRL, XCHG_PEERS and XCHG_TIMEOUT
 --------------------------------------
 
+These registers are not in this release, where their addresses are
+unmapped (see Exchange between instances).
+
 .. list-table::
    :header-rows: 1
    :widths: 24 10 16 50
@@ -2001,6 +2037,9 @@ write that lowers it below a count fails that member at once.
 
 XCHG_STATUS
 -----------
+
+This register is not in this release, where its address is unmapped (see
+Exchange between instances).
 
 .. list-table::
    :header-rows: 1
@@ -2100,10 +2139,11 @@ show the oldest entry and read 0 when the log is empty. A write to
      - 31:16
      - job tag
 
-The exchange unit writes entries of its own, with ``xchg_fail`` or
-``xchg_drop`` as their only cause, and no other entry carries either cause.
-Such an entry names the member and the reason instead of a table, and the
-job's ``seq`` instead of its tag.
+The exchange unit, not in this release (see Exchange between instances),
+writes entries of its own, with ``xchg_fail`` or ``xchg_drop`` as their only
+cause, and no other entry carries either cause. Such an entry names the
+member and the reason instead of a table, and the job's ``seq`` instead of
+its tag.
 
 .. list-table:: Exchange entry
    :header-rows: 1
@@ -2181,6 +2221,7 @@ Every counter is 32 bits, read-only, reset to 0 and wrapping.
    * - 0x0460
      - ``BAGS``
      - vectors released, poisoned ones included, and member bags released
+       (not in this release)
    * - 0x0464
      - ``MERGES``
      - off-chip rows that joined a read in flight instead of issuing one
@@ -2216,47 +2257,48 @@ Every counter is 32 bits, read-only, reset to 0 and wrapping.
      - write bursts accepted on table port 1
    * - 0x04C0
      - ``XCHG_PKT_SENT``
-     - packets sent on ``m_axis_xchg``, every kind
+     - packets sent on ``m_axis_xchg``, every kind, not in this release
    * - 0x04C4
      - ``XCHG_LINES_SENT``
-     - beats sent on ``m_axis_xchg``, headers included
+     - beats sent on ``m_axis_xchg``, headers included, not in this release
    * - 0x04C8
      - ``XCHG_PKT_RECV``
      - headers received from sources not in the wait, and syncs that end
-       a wait
+       a wait, not in this release
    * - 0x04CC
      - ``XCHG_LINES_RECV``
      - beats received from sources not in the wait, and syncs that end a
-       wait
+       wait, not in this release
    * - 0x04D0
      - ``XCHG_HOME_WAIT``
-     - cycles in which a combine waits on a member's packet
+     - cycles in which a combine waits on a member's packet, not in this
+       release
    * - 0x04D4
      - ``XCHG_CREDIT_WAIT``
      - cycles in which the partial at the head of the member stream waits
-       for credit
+       for credit, not in this release
    * - 0x04D8
      - ``XCHG_TIMEOUTS``
-     - failures by timeout
+     - failures by timeout, not in this release
    * - 0x04DC
      - ``XCHG_FAILURES``
      - failures of a member for a job, every reason, once per member and
-       job
+       job, not in this release
    * - 0x04E0
      - ``XCHG_SYNCS``
-     - syncs that arrived outside the wait
+     - syncs that arrived outside the wait, not in this release
    * - 0x04E4
      - ``XCHG_DROPS``
      - partials dropped: of an older job, of a failed job, mismatched,
-       overflowing or cut
+       overflowing or cut, not in this release
 
-Row counts exclude rows with an address error and rows in remote ranges. They
-include the target rows, state lines and gradient rows of backward jobs, each
-on its tier. ``BAGS`` counts the bags of backward jobs as well. The busy,
-stall and wait counters count backward jobs as forward ones. ``ECC_ADDR``
-holds the tier line of the most recent read with a corrected word in bits
-31:0, and 0 until the first. A read whose errors are all uncorrectable does
-not change it.
+Row counts exclude rows with an address error and rows in remote ranges (not
+in this release). They include the target rows, state lines and gradient rows
+of backward jobs, each on its tier. ``BAGS`` counts the bags of backward jobs
+as well. The busy, stall and wait counters count backward jobs as forward
+ones. ``ECC_ADDR`` holds the tier line of the most recent read with a
+corrected word in bits 31:0, and 0 until the first. A read whose errors are
+all uncorrectable does not change it.
 
 Two registers follow the occupancy of the landing buffer. A line is in use
 from the cycle a fresh row is issued with it until the cycle its slot is
@@ -2297,7 +2339,8 @@ changes the number or order of vectors.
      - ``row_addr``
      - an index is outside the table's ranges, an off-chip row crosses a
        4 KB page, an on-chip row runs past the tier, or an index lies in a
-       remote range of a table that the job does not mark as sharded
+       remote range of a table that the job does not mark as sharded (not
+       in this release)
      - the row is not read; its bag is poisoned
    * - 3
      - ``bag_bad``
@@ -2307,10 +2350,10 @@ changes the number or order of vectors.
      - ``csr_resp``
      - a beat carrying ``offsets[s]``, ``offsets[s+1]``, or an index or
        weight of the bag has a response other than OKAY
-     - bag poisoned; an offsets error reads none of its indices, and an
-       index or weight error leaves out only the rows whose index or weight
-       came in that beat, so the bag's other rows are read as usual and their
-       own causes join the bag's
+     - bag poisoned; an offsets error reads none of its indices and is the
+       bag's only cause, and an index or weight error leaves out only the
+       rows whose index or weight came in that beat, so the bag's other rows
+       are read as usual and their own causes join the bag's
    * - 5
      - ``tlist_resp``
      - a table-list beat has a response other than OKAY
@@ -2319,7 +2362,7 @@ changes the number or order of vectors.
      - ``table_bad``
      - ``T`` outside 1 to 256, pooling mode 3, a table with ``D`` = 0 in
        the job's copy, or a sharded descriptor whose member mask lacks its
-       home or this instance
+       home or this instance (not in this release)
      - job aborted, one log entry (sample 0, table number of the first bad
        descriptor, 0 when ``T`` is invalid)
    * - 7
@@ -2351,23 +2394,25 @@ changes the number or order of vectors.
    * - 13
      - ``xchg_fail``
      - at a home, a member fails for a job (timeout, mismatch or newer), or
-       a sync arrives outside the wait
+       a sync arrives outside the wait, not in this release (see Exchange
+       between instances)
      - one exchange entry; the home bags that need the member for the rest
        of the job are poisoned with ``remote_poison``
    * - 14
      - ``remote_poison``
      - a home bag takes a poisoned partial, or a member it needs has failed
-       for its job
+       for its job, not in this release (see Exchange between instances)
      - bag poisoned; the member logs its own causes when it releases its
        bag
    * - 15
      - ``xchg_drop``
      - a partial arrives beyond its source's free lines (overflow), or a
-       header cuts short a partial of the same source (cut)
+       header cuts short a partial of the same source (cut), not in this
+       release (see Exchange between instances)
      - packet dropped, one exchange entry
 
-A poisoned member bag writes its entry on the member when it is released,
-although it emits no vector there.
+A poisoned member bag (not in this release) writes its entry on the member
+when it is released, although it emits no vector there.
 
 In a backward job, ``bag_bad``, ``csr_resp``, ``row_addr``, ``row_resp``
 and ``ecc_uncorr`` keep their meaning for the row's own reads and skip the
@@ -2393,14 +2438,18 @@ Concurrent requests
    * - ring-entry write and engine ownership
      - a write to an entry that belongs to the engine is refused with
        SLVERR; ownership starts with the response of the ``RING_PROD`` write
-       and ends when ``RING_CONS`` passes the entry
+       and ends when ``RING_CONS`` passes the entry. In the cycle in which
+       ``RING_CONS`` passes the entry, a write that takes effect in that very
+       cycle is either accepted or refused, order free
    * - ``RING_PROD`` update and job intake
      - new entries may be taken from the cycle after the write takes effect;
        a write that would move the index back or overflow is refused
    * - map commit and a queued or draining job
      - refused with SLVERR when any owned ring entry names the copy; a commit
        followed by a ``RING_PROD`` write is seen by the new jobs because
-       writes take effect in order
+       writes take effect in order. In the cycle in which the last job naming
+       the copy completes, a commit that takes effect in that very cycle is
+       either accepted or refused, order free
    * - map read-back and a register read of the staging registers
      - order free; the staging registers hold the entry once the read-back
        command has completed
@@ -2452,39 +2501,43 @@ Concurrent requests
        updates
      - a forward job cannot overlap it; a load read sees old or new data per
        line, order free
-   * - a sync from a member while a combine waits on that member
+   * - a sync from a member while a combine waits on that member (not in
+       this release)
      - the sync fails the member for the combine's job, so the bag takes
        nothing from it and is poisoned with ``remote_poison``; one entry
        (sync). When the combine has already begun to read a packet of that
        member, the bag either uses the packet or is poisoned, order free
    * - a credit return from an instance and the start of a partial to it
-       in one cycle
+       in one cycle (not in this release)
      - both take effect; the partial is checked against the credit before
        the return, and the returned lines can be spent from the next cycle
    * - a credit return owed to an instance and a partial to it, both ready
-       at a packet boundary
+       when the send port chooses its next packet (not in this release)
      - the credit return is sent first
    * - a marker of job ``q + 1`` and a partial of job ``q`` from one member
+       (not in this release)
      - the marker follows the partial on the network and is absorbed on
        arrival, while the partial waits in the partition and is used for
        job ``q``; the newer rule applies only once the partition holds
        nothing of job ``q``. A marker that arrives in the cycle in which a
        combine finds the partition empty moves the start of the timeout
        count, or the failure, by at most one cycle
-   * - a sync and a partly received partial of the same source
+   * - a sync and a partly received partial of the same source (not in this
+       release)
      - the partial is dropped as cut, with an entry and a count in
        ``XCHG_DROPS``, and the sync clears the partition and fails the source
        with an entry of its own; the two entries appear in either order
    * - an overflow check and a background drain of the same partition in
-       one cycle
+       one cycle (not in this release)
      - the header is checked against the free lines at the start of the
        cycle, so lines that the drain frees in that cycle do not count for
        it
    * - a member's failure for job ``q`` and an arriving partial of job
-       ``q`` from it
+       ``q`` from it (not in this release)
      - the partial is dropped, on arrival when its header comes after the
        failure and at the head when it came before, either way for a header
        in the failure's cycle; its lines are returned, it counts once in
        ``XCHG_DROPS`` and it is not logged
-   * - a sync answer owed to an instance and the enable's sync to it
+   * - a sync answer owed to an instance and the enable's sync to it (not
+       in this release)
      - one sync is sent
