@@ -59,7 +59,7 @@ lint-verilator-full lint-verilator-reduced:
 	$(VERILATOR_LINT) $(LINT_BUILD)
 
 lint-slang-full lint-slang-reduced:
-	slang -q --top $(TOP) -f $(RTL_F) -f $(MACROS_F) $(LINT_BUILD)
+	slang -q -Werror --top $(TOP) -f $(RTL_F) -f $(MACROS_F) $(LINT_BUILD)
 
 TEST_TARGETS := regs-check fpu-test fpu-opt-test fp8-unpack-test pool-check-selftest pnr-report-selftest test-landing onchip-test sched-test \
 	rde-test reducer-test fe-test optim-test regs-test dv-model-test dv-test dv-test-reduced dv-pool-check \
