@@ -73,9 +73,9 @@ Release 3.0 (`ID` 0x4D534D03) is stated on this code: the E4M3 and E5M2 row
 formats on release 2.0 (commit 9af735b, `ID` 0x4D534D02, the training
 backward path on release 1.0). Every check of release 2.0 and of the FP8
 formats ran on the final RTL of the block and passed, the unit layouts among
-them, whose ports are now timed against the clock at each unit's own
-registers (see Measured results, Layout). No known fault corrupts data or
-hangs the block.
+them, whose ports are timed against the clock at each unit's own registers
+and whose hold figure at the ports is the block's own (see Measured results,
+Layout). No known fault corrupts data or hangs the block.
 
 The exchange of pooled partials between instances is specified (the
 interface specification, Exchange between instances) and its unit,
@@ -86,11 +86,11 @@ release does not include it (see the known issues).
 
 | check | target | final RTL | make target |
 | --- | --- | --- | --- |
-| lint, elaboration, unit and top-level tests, proofs, every mutant row | pass from a clean clone, aim 30 minutes on 8 cores | passed in 81 minutes 53 seconds; 97 mutant rows, 0 open | `make ci` (`.ci/run`) |
+| lint, elaboration, unit and top-level tests, proofs, every mutant row | pass from a clean clone, aim 30 minutes on 8 cores | passed in 43 minutes 5 seconds; 97 mutant rows, 0 open | `make ci` (`.ci/run`) |
 | performance at 400-cycle latency, seeds 1 to 3, forward and backward | bus >= 85%, >= 0.9 rows per cycle, wait <= 10% | every target met: forward bus 95.2% at worst, 0.928 rows per cycle, wait 4.5% at worst; backward bus 87.7% at worst | `make perf` |
 | line and branch coverage of the block's RTL, cover properties | 90%, all | 100.0%, 100.0% and 79 of 79, among them every FP8 encoding class on each path | `make coverage` |
-| full-size synthesis at 450 MHz, slow corner | no negative slack | +98.4 ps by the layout estimate | `make synth` |
-| unit-by-unit layout at the reduced size | routed, no violation, slack met at WC and BC, equal to the RTL | all 12 units met, the smallest hold slack +8.5 ps at BC (optimizer) | `make pnr` |
+| full-size synthesis at 450 MHz, slow corner | no negative slack | +101.7 ps by the layout estimate | `make synth` |
+| unit-by-unit layout at the reduced size | routed, no violation, slack met at WC and BC, equal to the RTL | all 12 units met, the smallest hold slack +8.5 ps at BC (optimizer), on the block's port paths +12.4 ps at BC (read engine, on-chip tier) | `make pnr` |
 | netlist simulation of the whole reduced block | reset check, `bf16_single_table`, a backward test and an FP8 test pass, planted faults caught | all pass (`fp8_mixed_formats` is the FP8 test), 5 of 5 faults caught | `make pnr-gatesim`, `make pnr-gatesim-fault` |
 | seed sweep at both sizes | every run passes | 540 runs (seeds 4000 to 4029), none failed | `make soak` |
 
@@ -147,14 +147,15 @@ reduced credit pool and its planted fault (`make prove-landing-drain`,
 Mutants m51 and m59 have no target that kills them; they run in CI as
 waived rows (see the known issues). `make soak` runs the random tests on many seeds with
 drawn memory, sink and register settings at both sizes (see `dv/README.rst`).
-A clean `.ci/run` from a fresh clone of the code (commit 0377f51; later
-commits change documents and the exchange unit's testbench, whose 23 runs
-passed again on the final code), with an empty HOME, passed in 81 minutes 53
-seconds on the 8-core machine with one job per core, while the exchange
-unit's testbench was also built and run at times. The whole mutant table ran
-once the tests and the proofs had passed, and its longest rows were those
-that run every top-level test in the event-driven simulator. It printed 86
-killed, 9 proved equivalent, 2 waived and 0 open of 97 rows.
+A clean `.ci/run` from a fresh clone of the code (commit e154f7f; later
+commits change documents and make a slang warning fail the lint, whose
+targets passed again on the final code), with an empty HOME, passed in 43
+minutes 5 seconds on the 8-core machine with one job per core, while unit
+layouts, synthesis, the performance runs and the netlist simulations shared
+the machine. The whole mutant table ran once the tests and the proofs had
+passed, and its longest rows were those that run every top-level test in the
+event-driven simulator. It printed 86 killed, 9 proved equivalent, 2 waived
+and 0 open of 97 rows.
 
 ## Measured results
 
@@ -168,11 +169,11 @@ boundaries fall in the 20,000-cycle window measured after warm-up; the stream
 never stalled. Each figure is the worst of seeds 1 to 3. Each run is made
 with the scheduler's prediction (default) and with `CTRL.full_credit`, which
 replaces the prediction with the whole credit window. The figures below were
-not measured with interleaved read data. With read beats interleaved at
-random between bursts, at the same latency and rate, the off-chip reducer
-waited on an unlanded row in 10.8% of its active cycles with all rows
-off-chip, and the 50/50 mix reduced 0.862 rows per cycle, both outside their
-targets.
+not measured with interleaved read data. In a run outside the suite with read
+beats interleaved at random between bursts, at the same latency and rate,
+the off-chip reducer waited on an unlanded row in 10.8% of its active cycles
+with all rows off-chip, and the 50/50 mix reduced 0.862 rows per cycle, both
+outside their targets (see the known issues).
 
 | figure | target | default | full credit |
 | --- | --- | --- | --- |
@@ -209,14 +210,14 @@ Verification:
 | planted test bugs killed, proved equivalent or waived | every row | 97 rows: 86 killed (8 of them the planted proof faults), 9 proved equivalent, 2 waived, 0 open; m65 to m80 drawn over the lines the backward path added or changed, m81 to m92 over the lines changed since release 2.0 | `make mutants` |
 
 Synthesis at the ASAP7 slow corner, 2,222 ps (450 MHz), full size, on the
-final RTL (`make synth`, 13 minutes on two threads on a shared machine):
+final RTL (`make synth`, 17 minutes on two threads on a shared machine):
 
 | figure | value |
 | --- | --- |
-| cells | 1,957,067 (328,293 registers) |
+| cells | 1,956,238 (328,293 registers) |
 | area, macros included | 1.27 mm² (793 macros) |
-| worst setup slack, layout estimate | +98.4 ps, off-chip reducer's INT8 bias adder, first stage into the second |
-| worst setup slack, ideal clock and unbuffered nets | −1,700 ps, optimizer's pairing mask, behind the staging's oldest-bag register and its unbuffered net of 58 sinks |
+| worst setup slack, layout estimate | +101.7 ps, on-chip reducer's INT8 bias adder, first stage into the second |
+| worst setup slack, ideal clock and unbuffered nets | −1,372 ps, optimizer's staging buffer count, behind the staging's oldest-bag register and its unbuffered net of 60 sinks |
 
 The layout estimate is the top module's section of
 `build/synth/msm_top/estimate.rpt` (the `FLOW-040` line of the log).
@@ -226,19 +227,19 @@ Worst setup slack of each unit under an ideal clock with unbuffered nets
 
 | unit | slack | worst endpoint |
 | --- | --- | --- |
-| optimizer | −1,700 ps | pairing mask, from the staging's oldest-bag register through a net of 58 sinks (3.77 ns slew unbuffered) |
-| off-chip reducer | −411 ps | accumulator RAM read address (fan-out) |
-| on-chip reducer | −358 ps | accumulator RAM read address (fan-out) |
-| front end | −243 ps | a host read stream's buffer count, from the unique-row walk's bag flag (fan-out) |
-| merger | −168 ps | FP32 multiplier of the mean, second stage |
-| landing buffer | −72 ps | reader queue count |
-| scheduler | +38 ps | request queue RAM write data |
-| status | +129 ps | overflow counter |
-| on-chip tier | +197 ps | bank address |
-| registers | +263 ps | ring producer index |
-| output | +270 ps | poison bitmap line |
-| placement | +275 ps | metadata stage |
-| read engine | +557 ps | beat register |
+| optimizer | −1,372 ps | staging buffer count, from the staging's oldest-bag register through a net of 60 sinks (3.76 ns slew unbuffered) |
+| on-chip reducer | −466 ps | accumulator RAM read address (fan-out) |
+| off-chip reducer | −415 ps | accumulator RAM read address (fan-out) |
+| merger | −117 ps | FP32 multiplier of the mean, second stage |
+| landing buffer | +2 ps | count of lines in use |
+| front end | +68 ps | a host read stream's buffer count, from the unique-row walk's bag flag (fan-out) |
+| scheduler | +128 ps | history index RAM write data |
+| placement | +134 ps | metadata stage |
+| output | +150 ps | write queue count |
+| on-chip tier | +151 ps | bank address |
+| status | +172 ps | overflow counter |
+| read engine | +479 ps | write address register slice |
+| registers | +543 ps | ring RAM address |
 
 These figures leave out buffering, so they overstate the fan-out paths. The
 unit layouts below, which buffer and size every net, meet setup after
@@ -264,6 +265,19 @@ share exactly one period. The reset input takes 667 ps, the block's own input
 budget, because no unit drives it. Every input has a minimum delay of 30 ps,
 and every output must hold its value for 30 ps after the clock.
 
+The block's own constraint, `syn/msm_top.sdc`, gives each port 30% of the
+period (667 ps) and the same hold figure as the units. Every input of the
+block changes no sooner than 30 ps after the clock at the block's registers,
+and every output of the block holds its value for 30 ps after that clock, so
+two blocks built to this constraint meet hold between them. A port of the
+block is a port of the unit behind it, so the unit layouts close hold on the
+block's port paths at the block's own figure. Each unit's final timing also
+reports the worst setup and hold paths that start at a block input or end at
+a block output (`6_final_block_ports.rpt`), from the unit's pins on the
+block's ports, which `scripts/block_ports.py` finds in `msm_top`. Their
+setup slacks are against the unit budget of half the period, which is
+stricter than the block's 30%.
+
 The ports of each unit are timed against the clock at the unit's own
 registers, at each corner. Once the unit's clock tree is built, every port
 delay is referred to the clock pin of the register whose insertion delay lies
@@ -273,41 +287,50 @@ again on the global route. The final timing picks the reference register
 again on the extracted routed clock, so the ports are checked against the
 clock that the registers see in the routed layout (within 0.5 ps of their
 routed mean). Because the reference is a clock pin, the port delays follow
-the tree at each corner, where the virtual clocks of earlier layouts held one
-latency for both corners, and the tree is nearly twice as long at WC as at
-BC. The port delay values are those of earlier layouts, and every unit
-repairs hold to the common 15 ps margin. The unit layouts leave out the wires
+the tree at each corner, which is nearly twice as long at WC as at BC. Every
+unit repairs hold to the common 15 ps margin. The unit layouts leave out the wires
 between units, the block's clock tree above the units (the block tree is
 assumed to clock every unit's registers at the same time at each corner,
 within each unit's own skew) and the top's pin placement.
 
 Unit layouts at 450 MHz, setup at WC and hold at BC, from the final timing
-of each routed unit (`make pnr`, table by `make pnr-report`):
+of each routed unit (`make pnr`, table by `make pnr-report`). The port hold
+columns give the smallest hold slack of the unit's paths from or to the
+block's ports:
 
-| unit | cells | area um2 | util % | macros | setup WC ps | hold BC ps | setup BC ps | hold WC ps | unrouted | DRC | equivalence |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| msm_reducer | 627,167 | 82,919 | 49.5 | 108 | +109.9 | +13.2 | +651.9 | +45.3 | 0 | 0 | equivalent |
-| msm_optim | 410,557 | 66,336 | 49.0 | 107 | +186.4 | +8.5 | +320.1 | +7.1 | 0 | 0 | equivalent |
-| msm_merger | 134,578 | 41,493 | 46.9 | 22 | +326.5 | +18.9 | +727.7 | +29.5 | 0 | 0 | equivalent |
-| msm_frontend | 206,624 | 83,778 | 46.7 | 102 | +171.3 | +13.2 | +348.8 | +27.0 | 0 | 0 | equivalent |
-| msm_landing | 132,846 | 44,563 | 47.1 | 18 | +181.7 | +10.9 | +668.2 | +28.4 | 0 | 0 | equivalent |
-| msm_onchip | 140,744 | 124,812 | 46.2 | 54 | +258.3 | +12.4 | +351.8 | +30.5 | 0 | 0 | equivalent |
-| msm_placement | 55,975 | 41,157 | 46.8 | 12 | +240.9 | +23.1 | +637.3 | +60.6 | 0 | 0 | equivalent |
-| msm_rde | 87,824 | 12,581 | 48.4 | 0 | +225.2 | +9.6 | +338.1 | +27.9 | 0 | 0 | equivalent |
-| msm_sched | 32,199 | 10,112 | 47.2 | 24 | +254.8 | +23.6 | +687.9 | +43.5 | 0 | 0 | equivalent |
-| msm_output | 18,241 | 3,734 | 50.0 | 12 | +337.0 | +16.2 | +390.9 | +24.7 | 0 | 0 | equivalent |
-| msm_status | 14,836 | 2,206 | 48.7 | 0 | +359.4 | +19.2 | +400.8 | +22.5 | 0 | 0 | equivalent |
-| msm_regs | 24,262 | 6,428 | 48.4 | 2 | +328.7 | +22.0 | +382.7 | +26.7 | 0 | 0 | equivalent |
+| unit | cells | area um2 | util % | macros | setup WC ps | hold BC ps | setup BC ps | hold WC ps | port hold BC ps | port hold WC ps | unrouted | DRC | equivalence |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| msm_reducer | 627,167 | 82,919 | 49.5 | 108 | +109.9 | +13.2 | +651.9 | +45.3 | +83.6 | +126.6 | 0 | 0 | equivalent |
+| msm_optim | 410,557 | 66,336 | 49.0 | 107 | +186.4 | +8.5 | +320.1 | +7.1 | +47.5 | +95.6 | 0 | 0 | equivalent |
+| msm_merger | 134,578 | 41,493 | 46.9 | 22 | +326.5 | +18.9 | +727.7 | +29.5 | +64.4 | +97.6 | 0 | 0 | equivalent |
+| msm_frontend | 206,624 | 83,778 | 46.7 | 102 | +171.3 | +13.2 | +348.8 | +27.0 | +22.5 | +27.0 | 0 | 0 | equivalent |
+| msm_landing | 132,846 | 44,563 | 47.1 | 18 | +181.7 | +10.9 | +668.2 | +28.4 | +73.6 | +126.2 | 0 | 0 | equivalent |
+| msm_onchip | 140,744 | 124,812 | 46.2 | 54 | +258.3 | +12.4 | +351.8 | +30.5 | +12.4 | +30.5 | 0 | 0 | equivalent |
+| msm_placement | 55,975 | 41,157 | 46.8 | 12 | +240.9 | +23.1 | +637.3 | +60.6 | +84.4 | +129.4 | 0 | 0 | equivalent |
+| msm_rde | 87,824 | 12,581 | 48.4 | 0 | +225.2 | +9.6 | +338.1 | +27.9 | +12.4 | +27.9 | 0 | 0 | equivalent |
+| msm_sched | 32,199 | 10,112 | 47.2 | 24 | +254.8 | +23.6 | +687.9 | +43.5 | +82.5 | +127.5 | 0 | 0 | equivalent |
+| msm_output | 18,241 | 3,734 | 50.0 | 12 | +337.0 | +16.2 | +390.9 | +24.7 | +16.2 | +38.5 | 0 | 0 | equivalent |
+| msm_status | 14,836 | 2,206 | 48.7 | 0 | +359.4 | +19.2 | +400.8 | +22.5 | +19.2 | +33.3 | 0 | 0 | equivalent |
+| msm_regs | 24,262 | 6,428 | 48.4 | 2 | +328.7 | +22.0 | +382.7 | +26.7 | +27.4 | +37.6 | 0 | 0 | equivalent |
+
+The smallest hold slack of a path from or to a block port is +12.4 ps at
+BC, on the read engine's `m_axi_tbl0_araddr` from its address register
+slice and on the on-chip tier's `s_axi_load_bid` from its write ID register
+(`make pnr-report`). The smallest setup slack of those paths, against the
+unit budget of half the period, is +223.2 ps at WC (optimizer).
 
 Cells leave out taps and fill; area is that of cells, taps and macros. The
-12 units come to 1,885,853 cells, against 2,217,123 in the layouts before
-the port timing changed, most of the difference being hold buffers. Every
-unit was laid out on the final RTL on two threads each, at most three units
-side by side on a machine shared with other runs, and a last
-`make pnr-units` found every layout up to date. The reducer's flow took 38
-minutes, the optimizer's 26, the front end's 18 and the rest 11 or less
-(`make pnr-times`). Every unit uses the same settings but the scheduler,
-whose macros take a 6 um halo (`syn/pnr/msm_sched.mk`).
+12 units come to 1,885,853 cells. Every unit was laid out from an empty build
+folder on two threads each, up to seven units side by side on a machine
+shared with synthesis and test runs, and a last `make pnr-units` synthesized
+again the five units whose sources had changed in comments and lint waivers
+only, found each netlist unchanged and its layout up to date, and ran every
+equivalence check again. The reducer's flow took 28 minutes, the
+optimizer's 13 and the rest 9 or less, synthesis included (`make
+pnr-times`). Every unit uses the same settings but the scheduler, whose
+macros take a 6 um halo (`syn/pnr/msm_sched.mk`). The RAM wrapper builds
+128 x 64 arrays from 64 x 64 register-file macros, because the pins of the
+128 x 64 macro left router violations in the scheduler and the front end.
 
 Hold buffers that the repair put in, from the layouts' repair logs, after the
 clock tree and after global route:
@@ -327,33 +350,16 @@ clock tree and after global route:
 | msm_status | 1 | 95 | 96 |
 | msm_regs | 0 | 0 | 0 |
 
-For six units the earlier method (ports on virtual clocks at the mean
-insertion delay of every sink, macros included) was run again through the
-clock tree stage on the same netlists and placements. It put in 51,288 hold
-buffers at that stage in the optimizer, 23,428 in the merger, 11,925 in the
-on-chip tier, 3,847 in the output stage, 588 in the status unit and 567 in
-the scheduler, against the first column above. Its global-route repair and
-the other six units were not measured.
-
-The earlier layouts, with the ports on virtual clocks, missed hold at BC in
-the front end by 2.2 ps and in the on-chip tier by 8.9 ps after three
-layouts of each with margins from 15 to 110 ps, because the registers
-driving those outputs saw the routed clock 40 to 55 ps before the mean
-insertion delay that the ports were timed against. The optimizer's first
-layout at release 2.0, before its inputs from other units were registered,
-missed setup at WC by 378 ps on paths from a reducer's beat to the other
-reducer's ready. The scheduler and front end failed their first layouts at
-release 1.0 with 677 and 1,323 router violations at the pins of the 128 x 64
-register-file macro, and the RAM wrapper now builds those arrays from 64 x 64
-macros.
-
 The whole reduced block can still be laid out in one piece to global route
-(`make pnr-block`). Its last run, on an earlier RTL, ended global route with
-setup +0.1 ps at WC and hold +13 ps at BC against the block's constraints,
-13,431 tracks over capacity, and no detailed route.
+(`make pnr-block`), with the block's constraint and the port delays
+referred to the block's registers after the clock tree as in the unit
+layouts. It was not run with the current constraint. Its last run, on an
+earlier RTL and a constraint that timed the ports on a virtual clock with a
+20 ps minimum delay, ended global route with setup +0.1 ps at WC and hold
++13 ps at BC, 13,431 tracks over capacity, and no detailed route.
 
 Gate-level simulation of the whole reduced synthesized netlist (`make
-pnr-synth`, 1,935,833 cells in 9 minutes on four threads, then `make
+pnr-synth`, 1,943,465 cells in 14 minutes on two threads, then `make
 pnr-gatesim` and `make pnr-gatesim-fault`), on the final RTL:
 
 | check | result |
@@ -362,7 +368,7 @@ pnr-gatesim` and `make pnr-gatesim-fault`), on the final RTL:
 | `bf16_single_table` on the netlist | passes, 1,881 cycles |
 | `backward_adagrad_wide` on the netlist (Adagrad on 256-element FP32 rows of both tiers) | passes, 3,448 cycles |
 | `fp8_mixed_formats` on the netlist (all six row formats in one table on both tiers, exponent offsets 15, −16 and −7) | passes, 2,701 cycles |
-| planted netlist faults caught | 5 of 5, the reset faults on the interrupt and `rready` registers after the one-cycle reset only (see the known issues); the stop register's reset gating is shared with one other register in this netlist, and its fault ties that shared gate |
+| planted netlist faults caught | 5 of 5, the reset faults on the interrupt and `rready` registers after the one-cycle reset only (see the known issues); the stop register's reset gating is shared with two other registers in this netlist, and its fault ties that shared gate |
 
 ## Known issues
 
@@ -437,31 +443,34 @@ of the feature is not built yet, so this code does not have it.
 These limit the rate, the timing margin or the area. None changes a result or an order.
 
 - Synthesis (`make synth`) meets 450 MHz by the layout estimate, with less
-  than 115 ps (5% of the period) to spare on four paths of the top, all in a
-  reducer's INT8 bias adder from its first stage into the second (+98.4 to
-  +114.6 ps). The next path the estimate lists runs from `i_rst_n` through
-  the gate that closes a port in reset to `o_irq` (+133.3 ps), and takes the
-  input and output budgets of the block's constraints (30% of the period
-  each). The estimate report lists at most four paths of each kind, so
-  more register-to-register paths under 115 ps may exist. The figures of
+  than 140 ps (6% of the period) to spare on four paths of the top, three in
+  a reducer's INT8 bias adder from its first stage into the second (+101.7
+  to +131.7 ps) and one from the on-chip reducer's unpack scale register
+  into its bias value (+137.9 ps). The next path the estimate lists runs
+  from `i_rst_n` through the gate that closes a port in reset to
+  `s_axi_load_awready` (+167.9 ps), and takes the input and output budgets
+  of the block's constraints (30% of the period each). The estimate report
+  lists at most four paths of each kind, so more register-to-register paths
+  under 140 ps may exist. The figures of
   the estimate move by 10 to 40 ps between syntheses of nearly the same RTL,
-  and a unit's figure under the ideal clock by up to 200 ps, because
-  synthesis folds a sum behind a select into one ripple add whenever its
-  own estimate meets.
+  and a unit's figure under the ideal clock by up to 330 ps (the optimizer's,
+  from −1,700 to −1,372 ps when only the block constraint's clock latency
+  went), because synthesis folds a sum behind a select into one ripple add
+  whenever its own estimate meets.
 - Under an ideal clock with unbuffered nets, two paths are logic depth and
   are not restructured: the FP32 multiplier's second stage (about 30 levels
   of shift decode, shift, normalize and round) and the FP32 adder's first
   and second stages (alignment shift, then a 28-bit ripple add into the
   leading-zero count), which the reducers, merger and optimizer share. The
-  optimizer's pairing mask (−1,700 ps) and the paths beside it sit behind one
-  unbuffered net of 58 sinks from the staging's oldest-bag register, which
-  the optimizer's own synthesis traces them to; with that net buffered its
-  layout meets. The accumulator RAMs' read address (−411 ps) and the front
-  end's host read stream buffer count (−243 ps) are fan-out too, and both layouts meet setup. The optimizer's FP32 adders and
-  multipliers share those stages' depth under the ideal clock (the step's
-  accumulate −240 ps, the sum of squares' combine −200 ps, the step's scale
-  multiply −179 ps in this run), as does the divider's last stage (−67 ps),
-  and its update read pointer is −50 ps. The row locate's stride product, the job
+  optimizer's staging buffer count (−1,372 ps) and the paths beside it sit
+  behind one unbuffered net of 60 sinks from the staging's oldest-bag
+  register, which the optimizer's own synthesis traces them to; with that
+  net buffered its layout meets. The accumulator RAMs' read address (−466
+  ps) is fan-out too, and the reducers' layout meets setup. The optimizer's
+  FP32 adders and multipliers share those stages' depth under the ideal
+  clock (the sum of squares' square −183 ps, the update's subtract
+  −170 ps, the sum of squares' tree −162 ps in this run), and its update
+  read pointer is −50 ps. The row locate's stride product, the job
   intake's vector count, the backward dispatcher's gradient address and the
   backward walk's offset difference were restructured for the backward
   path, and the tier's row queue head was given a one-hot copy, each now
@@ -477,6 +486,12 @@ These limit the rate, the timing margin or the area. None changes a result or an
   rate: about 0.4 rows per cycle with off-chip rows, since the 64 bag slots
   are held for the off-chip round trip, and 0.31 rows per cycle all on-chip.
   The target workloads (pooling lengths 1 to 64) are not limited by it.
+- The performance figures hold for read bursts returned whole. In a run
+  outside the suite with read beats interleaved at random between bursts of
+  different IDs, which the table ports allow, at the same 400-cycle latency
+  and full rate, the off-chip reducer waited on an unlanded row in 10.8% of
+  its active cycles with all rows off-chip, and the 50/50 mix reduced 0.862
+  rows per cycle, both outside their targets. The cause was not traced.
 - When load-port reads run alone, the port sustains 7 beats in 8 cycles,
   because a read holds a response-queue credit for one cycle longer since
   the maintenance grant was registered. No load-port rate is specified.
@@ -520,6 +535,15 @@ These are checks that were not run, were run with less reach than the design nee
 - Every unit repairs hold to a 15 ps margin. The smallest hold slacks
   after routing are the optimizer's, +8.5 ps at BC and +7.1 ps at WC, then
   the read engine's +9.6 ps and the landing buffer's +10.9 ps at BC.
+  The block's port paths leave +12.4 ps at BC at the least. The router
+  counts an input's minimum delay from the early clock at the reference
+  register and an output's hold requirement from its late clock, with no
+  credit for the clock path they share, so its port hold figures are on the
+  safe side: on the status unit's path from `i_rst_n` to `o_irq` it gives
+  +19.2 ps at BC where OpenSTA gives +28.9 ps on the same routed layout.
+  The flow's own final reports and the final constraint file it writes keep
+  the reference register of the clock-tree stage, and only the hook's
+  reports (which `make pnr-report` reads) use the routed one.
   The macros have one Liberty view, read at both corners, and the BC
   library has no A to Y arcs for XOR2 and XNOR2, so those arcs are not
   timed at BC.
@@ -604,12 +628,11 @@ These are checks that were not run, were run with less reach than the design nee
   and a dropped one look the same. The on-chip unit testbench watches the
   scrub handshakes and sees writes land with the line's scrub in flight,
   in a candidate register and in the queue.
-- The last clean `.ci/run` took 81 minutes 53 seconds on 8 cores, far past
-  the 30 minutes aimed at (release 2.0's run took 29 minutes 13 seconds, and
-  a run of the FP8 code before the layout changes 40 minutes 55 seconds). The
-  mutant rows that run every top-level test in the event-driven simulator set
-  the end of the run, and the cause of the growth since that run was not
-  found; no check was dropped to shorten it.
+- The last clean `.ci/run` took 43 minutes 5 seconds on 8 cores shared
+  with other runs, past the 30 minutes aimed at (release 2.0's run took 29
+  minutes 13 seconds). The mutant rows that run every top-level test in the
+  event-driven simulator set the end of the run; no check was dropped to
+  shorten it.
 
 ### Limits of the specification
 
