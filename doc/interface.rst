@@ -331,7 +331,7 @@ ignores them.
      - 111:96
      - 3, 15:0
      - job sequence number of a forward job with sharded tables and ignored
-       otherwise, not in this release, where the bits are always ignored
+       otherwise, not in this release, so the bits are always ignored
        (see Exchange between instances)
    * - ``tlist_addr``
      - 175:128
@@ -378,17 +378,17 @@ in a list.
      - 16
      - 0, 16
      - 1 when the table is sharded across a group of instances, not in this
-       release, where the bit is ignored (see Exchange between instances)
+       release, so the bit is ignored (see Exchange between instances)
    * - ``home``
      - 22:20
      - 0, 22:20
-     - home instance of a sharded table, not in this release, where the
+     - home instance of a sharded table, not in this release, so the
        bits are ignored (see Exchange between instances)
    * - ``members``
      - 31:24
      - 0, 31:24
      - member mask of a sharded table, bit ``i`` for instance ``i``, not in
-       this release, where the bits are ignored (see Exchange between
+       this release, so the bits are ignored (see Exchange between
        instances)
    * - ``offsets_addr``
      - 111:64
@@ -507,7 +507,7 @@ row follow from the ring contents alone.
    * - ``remote[r]``
      - 1 bit
      - 1 when another instance holds the range's rows (see Remote ranges),
-       not in this release, where the bit is ignored
+       not in this release, so the bit is ignored
 
 Ranges are consecutive. Range ``r`` covers rows ``first_row[r]`` to
 ``last_row[r]``, where ``first_row[0] = 0`` and
@@ -1779,32 +1779,32 @@ Address bits 1:0 are ignored. The port answers OKAY except where stated.
      - ``XCHG_CTRL``
      - RW
      - 0
-     - exchange enable, not in this release, where the address is unmapped
+     - exchange enable, not in this release, so the address is unmapped
        (see Exchange between instances)
    * - 0x04A4
      - ``XCHG_PEERS``
      - RW
      - see text
-     - instances that get syncs and markers, not in this release, where the
+     - instances that get syncs and markers, not in this release, so the
        address is unmapped
    * - 0x04A8
      - ``XCHG_TIMEOUT``
      - RW
      - 0x00100000
      - limit of a home bag's wait on a started member, in cycles, not in
-       this release, where the address is unmapped
+       this release, so the address is unmapped
    * - 0x04AC
      - ``XCHG_STATUS``
      - RO
      - see text
      - instance number, home wait and synced sources, not in this release,
-       where the address is unmapped
+       so the address is unmapped
    * - 0x04C0 to 0x04E4
      - counters
      - RO
      - 0
      - exchange packets, waits, failures and drops, not in this release,
-       where the addresses are unmapped
+       so the addresses are unmapped
    * - 0x1000 + 64e + 4w
      - ``RING[e][w]``
      - RW
@@ -1997,7 +1997,7 @@ unchanged.
 XCHG_CTRL, XCHG_PEERS and XCHG_TIMEOUT
 --------------------------------------
 
-These registers are not in this release, where their addresses are
+These registers are not in this release, so their addresses are
 unmapped (see Exchange between instances).
 
 .. list-table::
@@ -2038,7 +2038,7 @@ write that lowers it below a count fails that member at once.
 XCHG_STATUS
 -----------
 
-This register is not in this release, where its address is unmapped (see
+This register is not in this release, so its address is unmapped (see
 Exchange between instances).
 
 .. list-table::
