@@ -628,8 +628,8 @@ The figures below are from ``make coverage COV_JOBS=4`` on the final RTL,
 top-level runs at the reduced size (the FP8 tests among them) and every unit
 testbench, the reducer's with its FP8 rows. Every unit testbench run and
 every top-level run passed except the three tier-full runs named above. On
-the machine, shared with layout and soak runs, the run took 45 minutes
-(2,691 s) from an empty build folder. The exchange unit, which the block
+the machine, shared with layout and soak runs, the run took 14 minutes
+(852 s) from an empty build folder. The exchange unit, which the block
 does not yet contain, is not in the run.
 
 .. list-table::

@@ -92,7 +92,7 @@ release does not include it (see the known issues).
 | full-size synthesis at 450 MHz, slow corner | no negative slack | +101.7 ps by the layout estimate | `make synth` |
 | unit-by-unit layout at the reduced size | routed, no violation, slack met at WC and BC, equal to the RTL | all 12 units met, the smallest hold slack +8.5 ps at BC (optimizer), on the block's port paths +12.4 ps at BC (read engine, on-chip tier) | `make pnr` |
 | netlist simulation of the whole reduced block | reset check, `bf16_single_table`, a backward test and an FP8 test pass, planted faults caught | all pass (`fp8_mixed_formats` is the FP8 test), 5 of 5 faults caught | `make pnr-gatesim`, `make pnr-gatesim-fault` |
-| seed sweep at both sizes | every run passes | 540 runs (seeds 4000 to 4029), none failed | `make soak` |
+| seed sweep at both sizes | every run passes | 540 runs (seeds 5000 to 5029), none failed | `make soak` |
 
 ## Layout
 
@@ -578,16 +578,16 @@ These are checks that were not run, were run with less reach than the design nee
   the landing buffer has only 64 slots there, and the two margins give the
   same peak, so there it checks the bound but not the margin's effect.
 - The seed sweep (`make soak` at both sizes) last ran on the final RTL at
-  three jobs on a machine shared with layout and coverage runs: seeds 4000
-  to 4029 of every random test at both sizes, the two random backward
+  three jobs on a machine shared with layout and coverage runs: seeds 5000
+  to 5029 of every random test at both sizes, the two random backward
   streams and the random mixes of all six row formats included, with drawn
-  memory, sink and register settings, 540 runs in 35 minutes, all started
+  memory, sink and register settings, 540 runs in 17 minutes, all started
   and all passed. The directed tests were not run with this sweep (they run in
   `make test` on their fixed seeds). The sweep is a sample of seeds, not a
   proof.
 - Coverage (`make coverage`) is measured on the reduced-size top-level build,
   because the instrumented full-size model takes too long to compile, and is
-  not part of CI: its last run, on the final RTL, took 45 minutes with
+  not part of CI: its last run, on the final RTL, took 14 minutes with
   four jobs from an empty build folder on a machine shared with layout and
   seed-sweep runs. The exchange unit is not in it. It needs the
   Python packages that `.ci/run` installs (`build/venv/bin` on the path).
