@@ -247,8 +247,8 @@ routing at the reduced size.
 
 Layout (`make pnr`) is done unit by unit at the reduced size, two tier
 banks and a 16 KB landing buffer from the same RTL. The whole reduced block
-is 1.9 million cells. Its last global route, on an earlier RTL, took over
-an hour and left 13,431 tracks of overflow, so it was never routed in full. Each unit that
+is 1.9 million cells. Its last layout reached global route with 5,616 tracks
+over capacity, so it was never routed in full. Each unit that
 `msm_top` instantiates is synthesized alone with the reduced-size
 parameters, laid out by the stock ASAP7 flow from `syn/pnr/unit.mk` (which
 includes `syn/pnr/config.mk`, and a unit's own file where it has one) and
@@ -353,10 +353,12 @@ clock tree and after global route:
 The whole reduced block can still be laid out in one piece to global route
 (`make pnr-block`), with the block's constraint and the port delays
 referred to the block's registers after the clock tree as in the unit
-layouts. It was not run with the current constraint. Its last run, on an
-earlier RTL and a constraint that timed the ports on a virtual clock with a
-20 ps minimum delay, ended global route with setup +0.1 ps at WC and hold
-+13 ps at BC, 13,431 tracks over capacity, and no detailed route.
+layouts. Its last run, on the final RTL (34 minutes on two threads, 19.9 GB
+at its peak), reached global route and wrote its reports, then stopped with
+an error when the disk filled as it wrote its database. Its reports give
+hold met at both corners (+27.2 ps at WC, +15.7 ps at BC), setup met at BC
+(+0.9 ps) and missed at WC (−547 ps), and 5,616 tracks over capacity (see
+the known issues).
 
 Gate-level simulation of the whole reduced synthesized netlist (`make
 pnr-synth`, 1,943,465 cells in 14 minutes on two threads, then `make
@@ -516,6 +518,17 @@ These are checks that were not run, were run with less reach than the design nee
   netlist of the new RTL. The same check of the read port found no answer
   within 30 minutes, so the read port rests on its tests, its proofs and its
   unit's layout chain (netlist against the new RTL) alone.
+- The whole reduced block laid out in one piece (`make pnr-block`, placed
+  without timing feedback and repaired on the worst tenth of the failing
+  endpoints only) misses setup at WC after global route by up to 547 ps,
+  on the paths from `i_rst_n` through the reset's buffer tree across the
+  block to the gates that close the ports in reset (`m_axi_tbl0_rready`,
+  both `arvalid` outputs, `s_axil_arready`, `o_irq` and others, with up to
+  1,352 ps of buffers and wire against the 889 ps that the block's two port
+  budgets leave), and by up to 262 ps on paths between units into the read
+  engine's write register slice. The unit layouts, which are the sign-off,
+  budget those paths at the unit borders and meet them. The reset's path to
+  the port gates was not restructured.
 - The layout is unit by unit (see Measured results), so no routed whole
   block exists. The wires between units, the block's clock tree above the
   units and its pin placement are not laid out, and the skew between units
