@@ -132,7 +132,9 @@ versions are listed in `tools/README.rst`. `make test` includes the top-level
 tests in the event-driven simulator as well as in Verilator, and the exchange
 unit's testbench (`make xchg-test`: groups of two, three and eight units
 joined by a network model, random and directed runs), whose unit `make lint`
-also lints alone (`make xchg-lint`).
+also lints alone (`make xchg-lint`). Every lint waiver gives its reason:
+the unused package constants in `rtl/msm_lint.vlt`, every other waiver in a
+comment beside the signals it covers. A slang warning fails the lint.
 
 Outside CI, and run by their own targets: the performance runs on seeds 2
 and 3 (`make perf`; CI runs seed 1 inside `make test`), line and branch
@@ -323,8 +325,8 @@ Cells leave out taps and fill; area is that of cells, taps and macros. The
 12 units come to 1,885,853 cells. Every unit was laid out from an empty build
 folder on two threads each, up to seven units side by side on a machine
 shared with synthesis and test runs, and a last `make pnr-units` synthesized
-again the five units whose sources had changed in comments and lint waivers
-only, found each netlist unchanged and its layout up to date, and ran every
+again the five units whose sources had changed in comments, lint waivers and
+the optimizer's unused bank count parameter only, found each netlist unchanged and its layout up to date, and ran every
 equivalence check again. The reducer's flow took 28 minutes, the
 optimizer's 13 and the rest 9 or less, synthesis included (`make
 pnr-times`). Every unit uses the same settings but the scheduler, whose
