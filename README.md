@@ -86,7 +86,7 @@ release does not include it (see the known issues).
 
 | check | target | final RTL | make target |
 | --- | --- | --- | --- |
-| lint, elaboration, unit and top-level tests, proofs, every mutant row | pass from a clean clone, aim 30 minutes on 8 cores | passed in 43 minutes 5 seconds; 97 mutant rows, 0 open | `make ci` (`.ci/run`) |
+| lint, elaboration, unit and top-level tests, proofs, every mutant row | pass from a clean clone, aim 30 minutes on 8 cores | passed in 37 minutes 48 seconds; 97 mutant rows, 0 open | `make ci` (`.ci/run`) |
 | performance at 400-cycle latency, seeds 1 to 3, forward and backward | bus >= 85%, >= 0.9 rows per cycle, wait <= 10% | every target met: forward bus 95.2% at worst, 0.928 rows per cycle, wait 4.5% at worst; backward bus 87.7% at worst | `make perf` |
 | line and branch coverage of the block's RTL, cover properties | 90%, all | 100.0%, 100.0% and 79 of 79, among them every FP8 encoding class on each path | `make coverage` |
 | full-size synthesis at 450 MHz, slow corner | no negative slack | +101.7 ps by the layout estimate | `make synth` |
@@ -149,12 +149,10 @@ reduced credit pool and its planted fault (`make prove-landing-drain`,
 Mutants m51 and m59 have no target that kills them; they run in CI as
 waived rows (see the known issues). `make soak` runs the random tests on many seeds with
 drawn memory, sink and register settings at both sizes (see `dv/README.rst`).
-A clean `.ci/run` from a fresh clone of the code (commit e154f7f; later
-commits change documents and make a slang warning fail the lint, whose
-targets passed again on the final code), with an empty HOME, passed in 43
-minutes 5 seconds on the 8-core machine with one job per core, while unit
-layouts, synthesis, the performance runs and the netlist simulations shared
-the machine. The whole mutant table ran once the tests and the proofs had
+A clean `.ci/run` from a fresh clone of the code (commit aabe5cb; later
+commits change documents only), with an empty HOME, passed in 37 minutes 48
+seconds on the 8-core machine with one job per core and nothing else
+running. The whole mutant table ran once the tests and the proofs had
 passed, and its longest rows were those that run every top-level test in the
 event-driven simulator. It printed 86 killed, 9 proved equivalent, 2 waived
 and 0 open of 97 rows.
@@ -643,8 +641,8 @@ These are checks that were not run, were run with less reach than the design nee
   and a dropped one look the same. The on-chip unit testbench watches the
   scrub handshakes and sees writes land with the line's scrub in flight,
   in a candidate register and in the queue.
-- The last clean `.ci/run` took 43 minutes 5 seconds on 8 cores shared
-  with other runs, past the 30 minutes aimed at (release 2.0's run took 29
+- The last clean `.ci/run` took 37 minutes 48 seconds on 8 cores, past
+  the 30 minutes aimed at (release 2.0's run took 29
   minutes 13 seconds). The mutant rows that run every top-level test in the
   event-driven simulator set the end of the run; no check was dropped to
   shorten it.
