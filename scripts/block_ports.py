@@ -33,14 +33,14 @@ def pin_name(port, index, width):
 
 
 def unit_pins(modules, top, units):
-    """Per unit type, the input and output pins on the block's ports, and the port bits reached."""
+    """Per unit type, the input and output pins on the block's ports."""
     ports = modules[top]["ports"]
     inputs = {}
     outputs = {}
     for name, port in ports.items():
+        if name == CLOCK:
+            continue
         for index, bit in enumerate(port["bits"]):
-            if name == CLOCK:
-                continue
             if not isinstance(bit, int):
                 raise SystemExit(f"block port {name}[{index}] is tied to a constant")
             target = inputs if port["direction"] == "input" else outputs

@@ -43,17 +43,23 @@ class ReportError(Exception):
     pass
 
 
-def read_summary(path):
+def report_matches(path, pattern):
+    """(line number, match) for each non-blank line of a report, every one of which must match."""
     if not path.is_file():
         raise ReportError(f"missing report {path}")
-    slacks = {}
-    figures = {}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if not line.strip():
             continue
-        match = SUMMARY_LINE.match(line)
+        match = pattern.match(line)
         if not match:
             raise ReportError(f"{path}:{number}: unparsed line: {line}")
+        yield number, match
+
+
+def read_summary(path):
+    slacks = {}
+    figures = {}
+    for _, match in report_matches(path, SUMMARY_LINE):
         if match.group("key"):
             slacks[(match.group("key"), match.group("corner"))] = float(match.group("value"))
         else:
@@ -101,17 +107,10 @@ def read_verdict(path):
 
 
 def read_block_ports(path):
-    if not path.is_file():
-        raise ReportError(f"missing report {path}")
     pins = {}
     missing = []
     paths = {}
-    for number, line in enumerate(path.read_text().splitlines(), 1):
-        if not line.strip():
-            continue
-        match = PORT_LINE.match(line)
-        if not match:
-            raise ReportError(f"{path}:{number}: unparsed line: {line}")
+    for number, match in report_matches(path, PORT_LINE):
         if match.group("pins"):
             if match.group("pins") in pins:
                 raise ReportError(f"{path}:{number}: block_{match.group('pins')}_pins given twice")
